@@ -1,0 +1,415 @@
+// ============================================================================
+// bdt_pkg.sv : types, sizes and floorplan tables of the governor
+// ============================================================================
+
+package bdt_pkg;
+
+  // ==========================================================================
+  // Sizes
+  // ==========================================================================
+
+  localparam int unsigned MaxModules       = 64;
+  localparam int unsigned MaxDomains       = 16;
+  localparam int unsigned MaxEntries       = 12;
+  localparam int unsigned MaxModuleDomains = 4;
+  localparam int unsigned MaxProgressive   = 8;
+  localparam int unsigned MaxSubEntries    = 8;
+  localparam int unsigned WindowLength     = 8;
+
+  localparam int unsigned ModuleIdWidth    = $clog2(MaxModules);
+  localparam int unsigned DomainIdWidth    = $clog2(MaxDomains);
+  localparam int unsigned EntryIdWidth     = $clog2(MaxEntries);
+  localparam int unsigned WeightWidth      = 5;
+  localparam int unsigned BudgetWidth      = 8;
+  localparam int unsigned WindowBudgetWidth = 10;
+  // Signed sums of steps and window suffixes (8 steps of at most 255).
+  localparam int unsigned SumWidth         = 13;
+  localparam int unsigned AgeWidth         = 8;
+  localparam int unsigned SensorWidth      = 8;
+  localparam int unsigned SubCountWidth    = 4;
+
+  localparam int unsigned ApbAddrWidth     = 12;
+  localparam int unsigned ApbDataWidth     = 32;
+
+  // Formal build
+  localparam int unsigned FormalModules    = 11;
+  localparam int unsigned FormalDomains    = 4;
+  localparam int unsigned FormalEntries    = 6;
+
+  // ==========================================================================
+  // Basic types
+  // ==========================================================================
+
+  typedef logic [ModuleIdWidth-1:0]     module_id_t;
+  typedef logic [DomainIdWidth-1:0]     domain_id_t;
+  typedef logic [EntryIdWidth-1:0]      entry_id_t;
+  typedef logic [WeightWidth-1:0]       weight_t;
+  typedef logic [BudgetWidth-1:0]       budget_t;
+  typedef logic [WindowBudgetWidth-1:0] window_budget_t;
+  typedef logic signed [SumWidth-1:0]   sum_t;
+  typedef logic [AgeWidth-1:0]          age_t;
+  typedef logic [SensorWidth-1:0]       sensor_code_t;
+  typedef logic [SubCountWidth-1:0]     sub_count_t;
+
+  typedef enum logic {
+    DirOff = 1'b0,
+    DirOn  = 1'b1
+  } dir_e;
+
+  typedef enum logic [1:0] {
+    GateOff     = 2'd0,
+    GateWaking  = 2'd1,
+    GateOn      = 2'd2,
+    GateParking = 2'd3
+  } gate_state_e;
+
+  typedef enum logic [1:0] {
+    ThrottleNone  = 2'd0,
+    ThrottleLight = 2'd1,
+    ThrottleHeavy = 2'd2
+  } throttle_e;
+
+  // Pending transition of one module
+  typedef struct packed {
+    logic valid;
+    dir_e dir;
+  } request_t;
+
+  // ==========================================================================
+  // Floorplan
+  // ==========================================================================
+
+  // Domains of one module, in ascending domain order
+  typedef struct packed {
+    logic [2:0]                             count;
+    domain_id_t [MaxModuleDomains-1:0]      domain;
+  } module_domains_t;
+
+  typedef module_domains_t [MaxModules-1:0] module_map_t;
+
+  // One candidate entry of a domain queue
+  typedef struct packed {
+    logic       valid;
+    module_id_t module_id;
+  } fp_entry_t;
+
+  typedef fp_entry_t [MaxEntries-1:0] fp_row_t;
+  typedef fp_row_t [MaxDomains-1:0]   floorplan_t;
+
+  // Progressive module and its sub-entry count (build-time constant)
+  typedef struct packed {
+    module_id_t module_id;
+    sub_count_t sub_count;
+  } progressive_t;
+
+  typedef progressive_t [MaxProgressive-1:0] progressive_map_t;
+
+  // Integer arguments keep the table readable; only their low bits are used.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic module_domains_t in_domains(input int unsigned count, input int unsigned d0,
+                                                 input int unsigned d1 = 0,
+                                                 input int unsigned d2 = 0,
+                                                 input int unsigned d3 = 0);
+    module_domains_t md;
+    md.count     = 3'(count);
+    md.domain[0] = domain_id_t'(d0);
+    md.domain[1] = domain_id_t'(d1);
+    md.domain[2] = domain_id_t'(d2);
+    md.domain[3] = domain_id_t'(d3);
+    return md;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A domain's candidates are its modules in ascending module number, entry 0 first.
+  function automatic floorplan_t build_floorplan(input module_map_t map,
+                                                 input int unsigned num_modules);
+    floorplan_t  fp;
+    int unsigned fill [MaxDomains];
+    fp = '0;
+    for (int unsigned d = 0; d < MaxDomains; d++) fill[d] = 0;
+    for (int unsigned m = 0; m < num_modules; m++) begin
+      for (int unsigned k = 0; k < MaxModuleDomains; k++) begin
+        if (k < int'(map[m].count)) begin
+          fp[map[m].domain[k]][fill[map[m].domain[k]]] = '{valid: 1'b1, module_id: module_id_t'(m)};
+          fill[map[m].domain[k]]++;
+        end
+      end
+    end
+    return fp;
+  endfunction
+
+  // --------------------------------------------------------------------------
+  // Default floorplan: 4x4 pin grid, domain = 4 * row + column
+  //   row 0 front end, row 1 integer, row 2 floating point and vector,
+  //   row 3 load/store; L2 banks sit on the cache die below rows 0 and 3
+  // --------------------------------------------------------------------------
+
+  localparam int unsigned ModAlu0     = 0;
+  localparam int unsigned ModMul0     = 8;
+  localparam int unsigned ModDiv0     = 12;
+  localparam int unsigned ModFpu0     = 14;
+  localparam int unsigned ModBr0      = 22;
+  localparam int unsigned ModAgu0     = 24;
+  localparam int unsigned ModLsu0     = 30;
+  localparam int unsigned ModDtlb0    = 34;
+  localparam int unsigned ModItlb     = 36;
+  localparam int unsigned ModL1i0     = 37;
+  localparam int unsigned ModL1d0     = 39;
+  localparam int unsigned ModBpred    = 43;
+  localparam int unsigned ModBtb      = 44;
+  localparam int unsigned ModIrf0     = 45;
+  localparam int unsigned ModFrf0     = 49;
+  localparam int unsigned ModVrf      = 51;
+  localparam int unsigned ModVec0     = 52;
+  localparam int unsigned ModCrypto   = 58;
+  localparam int unsigned ModPrefetch = 59;
+  localparam int unsigned ModL2Bank0  = 60;
+
+  function automatic module_map_t default_module_map();
+    module_map_t map;
+    map = '0;
+    // integer ALUs, multipliers, dividers
+    map[0]  = in_domains(1, 4);
+    map[1]  = in_domains(1, 5);
+    map[2]  = in_domains(1, 6);
+    map[3]  = in_domains(1, 7);
+    map[4]  = in_domains(2, 4, 5);
+    map[5]  = in_domains(2, 5, 6);
+    map[6]  = in_domains(2, 6, 7);
+    map[7]  = in_domains(2, 4, 7);
+    map[8]  = in_domains(1, 4);
+    map[9]  = in_domains(1, 5);
+    map[10] = in_domains(1, 6);
+    map[11] = in_domains(1, 7);
+    map[12] = in_domains(2, 4, 8);
+    map[13] = in_domains(2, 7, 11);
+    // floating-point units
+    map[14] = in_domains(1, 8);
+    map[15] = in_domains(1, 9);
+    map[16] = in_domains(1, 10);
+    map[17] = in_domains(1, 11);
+    map[18] = in_domains(2, 8, 9);
+    map[19] = in_domains(2, 9, 10);
+    map[20] = in_domains(2, 10, 11);
+    map[21] = in_domains(2, 8, 11);
+    // branch units
+    map[22] = in_domains(1, 0);
+    map[23] = in_domains(1, 1);
+    // address generation
+    map[24] = in_domains(1, 12);
+    map[25] = in_domains(1, 13);
+    map[26] = in_domains(1, 14);
+    map[27] = in_domains(1, 15);
+    map[28] = in_domains(2, 12, 13);
+    map[29] = in_domains(2, 14, 15);
+    // load/store units and data TLBs
+    map[30] = in_domains(2, 8, 12);
+    map[31] = in_domains(2, 9, 13);
+    map[32] = in_domains(2, 10, 14);
+    map[33] = in_domains(2, 11, 15);
+    map[34] = in_domains(3, 8, 12, 13);
+    map[35] = in_domains(3, 11, 14, 15);
+    // front end
+    map[36] = in_domains(3, 0, 1, 4);
+    map[37] = in_domains(3, 0, 1, 4);
+    map[38] = in_domains(3, 2, 3, 7);
+    // L1 data banks
+    map[39] = in_domains(4, 8, 9, 12, 13);
+    map[40] = in_domains(4, 10, 11, 14, 15);
+    map[41] = in_domains(3, 4, 8, 12);
+    map[42] = in_domains(3, 7, 11, 15);
+    // branch prediction
+    map[43] = in_domains(2, 1, 2);
+    map[44] = in_domains(2, 2, 3);
+    // integer and floating-point register files
+    map[45] = in_domains(4, 0, 1, 4, 5);
+    map[46] = in_domains(4, 2, 3, 6, 7);
+    map[47] = in_domains(4, 1, 2, 5, 6);
+    map[48] = in_domains(4, 0, 3, 4, 7);
+    map[49] = in_domains(4, 4, 5, 8, 9);
+    map[50] = in_domains(4, 6, 7, 10, 11);
+    // vector register file and lanes
+    map[51] = in_domains(4, 9, 10, 13, 14);
+    map[52] = in_domains(1, 9);
+    map[53] = in_domains(1, 10);
+    map[54] = in_domains(2, 9, 13);
+    map[55] = in_domains(2, 10, 14);
+    map[56] = in_domains(2, 8, 12);
+    map[57] = in_domains(2, 11, 15);
+    // crypto and prefetch
+    map[58] = in_domains(1, 3);
+    map[59] = in_domains(2, 0, 3);
+    // L2 banks
+    map[60] = in_domains(4, 0, 1, 12, 13);
+    map[61] = in_domains(4, 2, 3, 14, 15);
+    map[62] = in_domains(4, 0, 3, 12, 15);
+    map[63] = in_domains(4, 1, 2, 13, 14);
+    return map;
+  endfunction
+
+  localparam module_map_t DefaultModuleMap = default_module_map();
+  localparam floorplan_t  DefaultFloorplan = build_floorplan(DefaultModuleMap, MaxModules);
+
+  localparam int unsigned DefaultNumProgressive = 5;
+
+  function automatic progressive_map_t default_progressive_map();
+    progressive_map_t map;
+    map = '0;
+    map[0] = '{module_id: module_id_t'(ModL2Bank0),     sub_count: sub_count_t'(8)};
+    map[1] = '{module_id: module_id_t'(ModL2Bank0 + 1), sub_count: sub_count_t'(8)};
+    map[2] = '{module_id: module_id_t'(ModL2Bank0 + 2), sub_count: sub_count_t'(8)};
+    map[3] = '{module_id: module_id_t'(ModL2Bank0 + 3), sub_count: sub_count_t'(8)};
+    map[4] = '{module_id: module_id_t'(ModVrf),         sub_count: sub_count_t'(4)};
+    return map;
+  endfunction
+
+  localparam progressive_map_t DefaultProgressiveMap = default_progressive_map();
+
+  // --------------------------------------------------------------------------
+  // Formal floorplan: 4 domains, 6 entries, 11 modules in 1 to 4 domains
+  // --------------------------------------------------------------------------
+
+  function automatic module_map_t formal_module_map();
+    module_map_t map;
+    map = '0;
+    map[0]  = in_domains(1, 0);
+    map[1]  = in_domains(1, 0);
+    map[2]  = in_domains(1, 1);
+    map[3]  = in_domains(1, 1);
+    map[4]  = in_domains(1, 2);
+    map[5]  = in_domains(1, 3);
+    map[6]  = in_domains(2, 0, 1);
+    map[7]  = in_domains(2, 2, 3);
+    map[8]  = in_domains(3, 0, 1, 2);
+    map[9]  = in_domains(4, 0, 1, 2, 3);
+    map[10] = in_domains(2, 1, 3);
+    return map;
+  endfunction
+
+  localparam module_map_t FormalModuleMap = formal_module_map();
+  localparam floorplan_t  FormalFloorplan = build_floorplan(FormalModuleMap, FormalModules);
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+
+  typedef struct packed {
+    budget_t        up;
+    budget_t        down;
+    window_budget_t window_up;
+    window_budget_t window_down;
+  } budget_set_t;
+
+  typedef struct packed {
+    logic    enable;
+    weight_t weight;
+  } entry_cfg_t;
+
+  // order[p] is the entry scanned at queue position p
+  typedef struct packed {
+    entry_id_t  [MaxEntries-1:0] order;
+    entry_cfg_t [MaxEntries-1:0] entry;
+    budget_set_t                 normal;
+    budget_set_t                 fallback;
+  } domain_cfg_t;
+
+  typedef struct packed {
+    logic [3:0] idle_exp;   // idle expiry after 2**idle_exp idle cycles, 4 to 10
+    logic [5:0] residency;  // minimum cycles available before idle expiry
+    logic [5:0] settle;     // cycles from clock enable to available, 0 counts as 1
+    logic [1:0] deglitch;   // demand recognised after deglitch + 1 cycles high
+  } module_cfg_t;
+
+  typedef struct packed {
+    age_t        aging_threshold;
+    logic [3:0]  chatter_limit;
+    logic [11:0] stuck_limit;
+  } global_cfg_t;
+
+  typedef domain_cfg_t [MaxDomains-1:0] domain_cfg_array_t;
+  typedef module_cfg_t [MaxModules-1:0] module_cfg_array_t;
+
+  typedef struct packed {
+    domain_cfg_array_t domain;
+    module_cfg_array_t module_cfg;
+    global_cfg_t       global_cfg;
+  } config_t;
+
+  // --------------------------------------------------------------------------
+  // Default configuration
+  // --------------------------------------------------------------------------
+
+  localparam budget_set_t DefaultBudgets = '{
+    up:          budget_t'(16),
+    down:        budget_t'(16),
+    window_up:   window_budget_t'(32),
+    window_down: window_budget_t'(32)
+  };
+
+  localparam budget_set_t DefaultFallbackBudgets = '{
+    up:          budget_t'(12),
+    down:        budget_t'(12),
+    window_up:   window_budget_t'(24),
+    window_down: window_budget_t'(24)
+  };
+
+  // Weight of one admission step of each module (per sub-entry for progressive ones)
+  function automatic weight_t default_weight(input int unsigned m);
+    if (m < ModMul0)     return weight_t'(6);
+    if (m < ModDiv0)     return weight_t'(8);
+    if (m < ModFpu0)     return weight_t'(5);
+    if (m < ModBr0)      return weight_t'(8);
+    if (m < ModAgu0)     return weight_t'(4);
+    if (m < ModLsu0)     return weight_t'(5);
+    if (m < ModDtlb0)    return weight_t'(7);
+    if (m < ModL1i0)     return weight_t'(6);
+    if (m < ModL1d0)     return weight_t'(10);
+    if (m < ModBpred)    return weight_t'(12);
+    if (m < ModIrf0)     return weight_t'(8);
+    if (m < ModVrf)      return weight_t'(10);
+    if (m < ModVec0)     return weight_t'(4);
+    if (m < ModCrypto)   return weight_t'(9);
+    if (m < ModPrefetch) return weight_t'(7);
+    if (m < ModL2Bank0)  return weight_t'(5);
+    return weight_t'(4);
+  endfunction
+
+  function automatic domain_cfg_array_t default_domain_cfg(input floorplan_t fp);
+    domain_cfg_array_t cfg;
+    cfg = '0;
+    for (int unsigned d = 0; d < MaxDomains; d++) begin
+      cfg[d].normal   = DefaultBudgets;
+      cfg[d].fallback = DefaultFallbackBudgets;
+      for (int unsigned e = 0; e < MaxEntries; e++) begin
+        cfg[d].order[e]        = entry_id_t'(e);
+        cfg[d].entry[e].enable = fp[d][e].valid;
+        cfg[d].entry[e].weight = fp[d][e].valid ? default_weight(int'(fp[d][e].module_id)) : '0;
+      end
+    end
+    return cfg;
+  endfunction
+
+  localparam module_cfg_t DefaultModuleCfg = '{
+    idle_exp:  4'd4,
+    residency: 6'd8,
+    settle:    6'd4,
+    deglitch:  2'd1
+  };
+
+  localparam global_cfg_t DefaultGlobalCfg = '{
+    aging_threshold: age_t'(16),
+    chatter_limit:   4'd4,
+    stuck_limit:     12'd4095
+  };
+
+  function automatic config_t default_config(input floorplan_t fp);
+    config_t cfg;
+    cfg.domain     = default_domain_cfg(fp);
+    cfg.global_cfg = DefaultGlobalCfg;
+    for (int unsigned m = 0; m < MaxModules; m++) cfg.module_cfg[m] = DefaultModuleCfg;
+    return cfg;
+  endfunction
+
+  localparam config_t DefaultConfig = default_config(DefaultFloorplan);
+
+endpackage
