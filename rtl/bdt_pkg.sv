@@ -255,10 +255,10 @@ package bdt_pkg;
   function automatic progressive_map_t default_progressive_map();
     progressive_map_t map;
     map = '0;
-    map[0] = '{module_id: module_id_t'(ModL2Bank0),     sub_count: sub_count_t'(8)};
-    map[1] = '{module_id: module_id_t'(ModL2Bank0 + 1), sub_count: sub_count_t'(8)};
-    map[2] = '{module_id: module_id_t'(ModL2Bank0 + 2), sub_count: sub_count_t'(8)};
-    map[3] = '{module_id: module_id_t'(ModL2Bank0 + 3), sub_count: sub_count_t'(8)};
+    map[0] = '{module_id: module_id_t'(ModL2Bank0),     sub_count: sub_count_t'(6)};
+    map[1] = '{module_id: module_id_t'(ModL2Bank0 + 1), sub_count: sub_count_t'(6)};
+    map[2] = '{module_id: module_id_t'(ModL2Bank0 + 2), sub_count: sub_count_t'(6)};
+    map[3] = '{module_id: module_id_t'(ModL2Bank0 + 3), sub_count: sub_count_t'(6)};
     map[4] = '{module_id: module_id_t'(ModVrf),         sub_count: sub_count_t'(4)};
     return map;
   endfunction
@@ -353,8 +353,10 @@ package bdt_pkg;
     window_down: window_budget_t'(24)
   };
 
-  // Weight of one admission step of each module (per sub-entry for progressive ones)
-  function automatic weight_t default_weight(input int unsigned m);
+  // Weight of one admission step of each module. A progressive module is stepped
+  // per sub-entry only where the sequencer is present; otherwise one step
+  // switches the whole module.
+  function automatic weight_t default_weight(input int unsigned m, input bit progressive);
     if (m < ModMul0)     return weight_t'(6);
     if (m < ModDiv0)     return weight_t'(8);
     if (m < ModFpu0)     return weight_t'(5);
@@ -367,14 +369,15 @@ package bdt_pkg;
     if (m < ModBpred)    return weight_t'(12);
     if (m < ModIrf0)     return weight_t'(8);
     if (m < ModVrf)      return weight_t'(10);
-    if (m < ModVec0)     return weight_t'(4);
+    if (m < ModVec0)     return progressive ? weight_t'(3) : weight_t'(12);
     if (m < ModCrypto)   return weight_t'(9);
     if (m < ModPrefetch) return weight_t'(7);
     if (m < ModL2Bank0)  return weight_t'(5);
-    return weight_t'(4);
+    return progressive ? weight_t'(2) : weight_t'(12);
   endfunction
 
-  function automatic domain_cfg_array_t default_domain_cfg(input floorplan_t fp);
+  function automatic domain_cfg_array_t default_domain_cfg(input floorplan_t fp,
+                                                           input bit progressive);
     domain_cfg_array_t cfg;
     cfg = '0;
     for (int unsigned d = 0; d < MaxDomains; d++) begin
@@ -383,7 +386,8 @@ package bdt_pkg;
       for (int unsigned e = 0; e < MaxEntries; e++) begin
         cfg[d].order[e]        = entry_id_t'(e);
         cfg[d].entry[e].enable = fp[d][e].valid;
-        cfg[d].entry[e].weight = fp[d][e].valid ? default_weight(int'(fp[d][e].module_id)) : '0;
+        cfg[d].entry[e].weight = fp[d][e].valid ? default_weight(int'(fp[d][e].module_id), progressive)
+                                                  : '0;
       end
     end
     return cfg;
@@ -402,14 +406,15 @@ package bdt_pkg;
     stuck_limit:     12'd4095
   };
 
-  function automatic config_t default_config(input floorplan_t fp);
+  function automatic config_t default_config(input floorplan_t fp, input bit progressive);
     config_t cfg;
-    cfg.domain     = default_domain_cfg(fp);
+    cfg.domain     = default_domain_cfg(fp, progressive);
     cfg.global_cfg = DefaultGlobalCfg;
     for (int unsigned m = 0; m < MaxModules; m++) cfg.module_cfg[m] = DefaultModuleCfg;
     return cfg;
   endfunction
 
-  localparam config_t DefaultConfig = default_config(DefaultFloorplan);
+  // The progressive sequencer is not yet built, so the default steps whole modules.
+  localparam config_t DefaultConfig = default_config(DefaultFloorplan, 1'b0);
 
 endpackage

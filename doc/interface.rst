@@ -1,0 +1,953 @@
+==========================================
+ballet-DIDT di/dt governor: interface
+==========================================
+
+1. Design
+=========
+
+The governor sits beside one compute cluster and decides, every cycle, which
+of its gateable modules may start or stop their clocks. Each module draws
+current from one to four power-pin domains. A domain admits clock-gating
+transitions only while the signed sum of their weights stays inside the
+domain's per-cycle budgets and its 8-cycle window budgets, so the current step
+at every pin group is bounded by construction.
+
+Demand and predecode hints from the cluster ask for modules to wake, and decay
+counters ask for idle modules to gate off. Every pending transition passes a
+request register and a two-stage admission engine (S1 and S2) that grants it
+atomically in all domains of its module. The availability interface then
+drives the clock enable to the module's ICG and the available flag to issue
+select. A droop loop per domain throttles issue and freezes admission when
+the domain's droop sensor reports a sag. Software programs the block through
+an APB4 slave.
+
+The block diagram below shows the units and the main signals between them.
+
+::
+
+   access_i -> activity monitors --+ demand, idle expiry
+   hint_i ---> preemptive path ----+ wake hints, bypass
+                                   v
+                      request formation <---- progressive sequencer
+                                   | request register (module, direction)
+                                   v
+              +------- domain admission engine --------+
+              | S1  per-domain scan and budget checks  |<-- freeze, fallback
+              | S2  atomic grant, window history, aging|    (droop loop <-- sensor_*_i)
+              +-------------------+--------------------+
+                                  v grants
+                      availability interface --> clk_en_o, sub_clk_en_o, available_o
+   APB4 <--> configuration and telemetry --> irq_o
+
+All figures are in cycles of ``clk_i``. A cycle *t* is the interval that ends
+with a rising edge. A registered output changes at the start of a cycle and
+holds through it. "Cycle *t* + 1" is the cycle after *t*.
+
+2. Parameters and builds
+========================
+
+The top level ``bdt_top`` takes the parameters below. The floorplan table and
+the progressive map are build-time constants of the package ``bdt_pkg``.
+
+.. list-table:: Top-level parameters
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``NUM_MODULES``
+     - 64
+     - Gateable modules
+   * - ``NUM_DOMAINS``
+     - 16
+     - Power-pin domains
+   * - ``NUM_ENTRIES``
+     - 12
+     - Candidate entries per domain queue
+   * - ``NUM_PROGRESSIVE``
+     - 5
+     - Progressive modules (rows of ``sub_clk_en_o``)
+   * - ``FLOORPLAN``
+     - ``DefaultFloorplan``
+     - Candidate table, domain by entry
+   * - ``PROGRESSIVE_MAP``
+     - ``DefaultProgressiveMap``
+     - Module and sub-entry count of each progressive module
+   * - ``RESET_CONFIG``
+     - ``DefaultConfig``
+     - Active configuration after reset
+   * - ``PREEMPT_EN``
+     - 1
+     - Preemptive wake path present
+   * - ``PROGRESSIVE_EN``
+     - 1
+     - Progressive sequencer present
+   * - ``DROOP_EN``
+     - 1
+     - Droop loop present
+
+Two builds are shipped: the full build with all three options at 1, and the
+reduced build with all three at 0. The formal build uses 4 domains, 6
+entries, 11 modules and ``FormalFloorplan``.
+
+2.1 Floorplan table
+-------------------
+
+Each module lies in one to four domains. A domain's candidate entries are its
+modules in ascending module number, entry 0 first. The default table places
+the 64 modules on a 4 by 4 grid of pin domains (domain = 4 x row + column).
+
+.. list-table:: Default floorplan, candidates of each domain
+   :header-rows: 1
+
+   * - Domain
+     - Modules at entries 0, 1, 2 and on
+   * - 0
+     - 22 36 37 45 48 59 60 62
+   * - 1
+     - 23 36 37 43 45 47 60 63
+   * - 2
+     - 38 43 44 46 47 61 63
+   * - 3
+     - 38 44 46 48 58 59 61 62
+   * - 4
+     - 0 4 7 8 12 36 37 41 45 48 49
+   * - 5
+     - 1 4 5 9 45 47 49
+   * - 6
+     - 2 5 6 10 46 47 50
+   * - 7
+     - 3 6 7 11 13 38 42 46 48 50
+   * - 8
+     - 12 14 18 21 30 34 39 41 49 56
+   * - 9
+     - 15 18 19 31 39 49 51 52 54
+   * - 10
+     - 16 19 20 32 40 50 51 53 55
+   * - 11
+     - 13 17 20 21 33 35 40 42 50 57
+   * - 12
+     - 24 28 30 34 39 41 56 60 62
+   * - 13
+     - 25 28 31 34 39 51 54 60 63
+   * - 14
+     - 26 29 32 35 40 51 55 61 63
+   * - 15
+     - 27 29 33 35 40 42 57 61 62
+
+The modules are, in module-number order: integer ALUs 0 to 7, multipliers 8
+to 11, dividers 12 and 13, floating-point units 14 to 21, branch units 22 and
+23, address generators 24 to 29, load/store units 30 to 33, data TLBs 34 and
+35, the instruction TLB 36, instruction-cache banks 37 and 38, data-cache
+banks 39 to 42, the branch predictor 43, the BTB 44, integer register-file
+slices 45 to 48, floating-point register-file slices 49 and 50, the vector
+register file 51, vector lanes 52 to 57, the crypto unit 58, the prefetcher 59
+and L2 banks 60 to 63. There are 21 modules in one domain, 23 in two, 7 in
+three and 13 in four.
+
+The progressive modules are the L2 banks 60 to 63 with six sub-entries each
+and the vector register file 51 with four, in that order as rows 0 to 4 of
+``sub_clk_en_o``. A module's sub-entry count is fixed at build time.
+
+The formal table has 11 modules in 4 domains of at most 6 entries.
+
+.. list-table:: Formal floorplan
+   :header-rows: 1
+
+   * - Domain
+     - Modules at entries 0, 1, 2 and on
+   * - 0
+     - 0 1 6 8 9
+   * - 1
+     - 2 3 6 8 9 10
+   * - 2
+     - 4 7 8 9
+   * - 3
+     - 5 7 9 10
+
+3. Ports
+========
+
+Every input is sampled at the rising edge of ``clk_i`` and every output comes
+from a register, except ``prdata_o``, ``pready_o`` and ``pslverr_o`` (Section
+11). *M* is ``NUM_MODULES``, *D* is ``NUM_DOMAINS`` and *P* is
+``NUM_PROGRESSIVE``.
+
+.. list-table:: Ports
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - Cluster clock, 533 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - Reset, active low, asserted asynchronously, released synchronously
+   * - ``access_i``
+     - in
+     - *M*
+     - Demand per module, a level (Section 6.1)
+   * - ``hint_i``
+     - in
+     - *M*
+     - Predecode wake hint per module (Section 8)
+   * - ``clk_en_o``
+     - out
+     - *M*
+     - Clock enable to each module's ICG
+   * - ``sub_clk_en_o``
+     - out
+     - *P* x 8
+     - Clock enables of the sub-clocks of each progressive module
+   * - ``available_o``
+     - out
+     - *M*
+     - Module may be issued to
+   * - ``sensor_code_i``
+     - in
+     - *D* x 8
+     - Droop sensor code per domain
+   * - ``sensor_valid_i``
+     - in
+     - *D*
+     - Sensor code valid this cycle
+   * - ``sensor_parity_i``
+     - in
+     - *D*
+     - Even parity over the code and this bit
+   * - ``throttle_o``
+     - out
+     - *D* x 2
+     - Issue throttle per domain: 0 none, 1 light, 2 heavy
+   * - ``paddr_i``
+     - in
+     - 12
+     - APB4 byte address
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``pprot_i``
+     - in
+     - 3
+     - APB4 protection, ignored (Section 11)
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data
+   * - ``pready_o``
+     - out
+     - 1
+     - APB4 ready
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB4 error
+   * - ``irq_o``
+     - out
+     - 1
+     - Level interrupt, any enabled sticky flag
+
+4. Reset
+========
+
+``rst_ni`` is the only reset and covers the whole block, including the APB4
+slave. While it is low every module is OFF, ``clk_en_o``, ``sub_clk_en_o``
+and ``available_o`` are low, ``throttle_o`` is none, no request is pending,
+the window history is zero, every flag and counter is clear, ``pready_o`` is
+low, and the active and shadow configurations hold ``RESET_CONFIG``. An APB
+transfer is accepted from the first cycle after ``rst_ni`` rises. Demand and
+hints seen in that first cycle are acted on as in any other cycle.
+
+Reset is outside the budget guarantee. Asserting ``rst_ni`` drops every
+clock enable in one cycle, and budget checkers restart from an empty history
+when it is released.
+
+5. Gating states and availability
+=================================
+
+5.1 States
+----------
+
+Every module is in one of four gating states. A module leaves reset in OFF.
+Transitions into WAKING and OFF happen only on a grant.
+
+.. list-table:: Gating states
+   :header-rows: 1
+
+   * - State
+     - ``clk_en_o``
+     - ``available_o``
+     - Next state
+   * - OFF
+     - 0
+     - 0
+     - WAKING on an ON grant
+   * - WAKING
+     - 1
+     - 0
+     - ON when the settle count ends
+   * - ON
+     - 1
+     - 1
+     - PARKING on idle expiry without wake
+   * - PARKING
+     - 1
+     - 0
+     - OFF on an OFF grant, ON on wake when the OFF is neither registered nor in flight
+
+5.2 Cycle rules
+---------------
+
+The rules below use, in cycle *t*, the registered state, the request register
+``req(t)``, the in-flight set of Section 7.7 and the S2 grant of cycle *t*.
+The next state is written at the end of *t*.
+
+* ``wake(t)`` is ``demand(t)`` (Section 6.1) or ``hint(t)`` (Section 8).
+  Without the preemptive path ``hint(t)`` is 0.
+* OFF goes to WAKING when S2 grants the module ON in *t*. The settle count is
+  loaded with the module's ``settle`` field, or 1 where the field is 0.
+* WAKING counts down by one per cycle and goes to ON at the end of the cycle
+  in which the count is 1.
+* ON goes to PARKING when ``idle(t)`` (Section 6.2) holds and ``wake(t)``
+  does not.
+* PARKING goes to OFF when S2 grants the module OFF in *t*. Otherwise it goes
+  to ON when ``wake(t)`` or the wake latch holds, ``req(t)`` does not hold the
+  module's OFF, and the module is not in flight in *t*.
+* The wake latch of a module is set in a cycle where ``wake(t)`` holds and the
+  next state is OFF or PARKING. It is cleared when the next state is WAKING or
+  ON. A wake is never withdrawn before its grant.
+
+``clk_en_o`` is high from the cycle after the state leaves OFF to the cycle in
+which it returns to OFF. ``available_o`` is high exactly while the state is ON.
+Both are registered, so both change at the start of the cycle after the state
+change.
+
+5.3 Timing that follows
+-----------------------
+
+* An ON grant in S2 cycle *g* raises ``clk_en_o`` in *g* + 1 and
+  ``available_o`` in *g* + 1 + *S*, with *S* the settle field (0 counts as 1).
+  ``available_o`` is therefore never high while the clock is off or settling.
+* Idle expiry in cycle *t* lowers ``available_o`` in *t* + 1. The OFF request
+  is registered in *t* + 2, S1 can accept it in *t* + 2, S2 can grant it in
+  *t* + 3, and ``clk_en_o`` falls in *t* + 4 at the earliest. Available is low
+  for at least three cycles before the clock stops.
+* A wake in PARKING while the OFF is registered or in flight does not return
+  the module to ON. The OFF request is dropped from the next request register.
+  If S1 has already accepted it, the OFF completes and an ON request follows
+  from the wake latch.
+
+5.4 Sub-clock enables
+---------------------
+
+The progressive sequencer is not yet part of the design, and every build
+currently behaves as a build with ``PROGRESSIVE_EN`` = 0: a progressive
+module gates as a single entry, its weight covers the whole module, and every
+sub-clock enable of the module below its sub-entry count equals the module's
+``clk_en_o``. Sub-clock enables at or above the count are tied low.
+
+6. Activity monitors
+====================
+
+6.1 Demand
+----------
+
+``access_i[m]`` is a demand level. The cluster raises it when work needs
+module *m*, before that work issues, and holds it until the module is
+available and the work is done. It may stay high while the module is busy.
+A single-cycle pulse is a valid demand only with a ``deglitch`` field of 0.
+
+``demand(t)`` holds when ``access_i[m]`` has been high in cycles *t* - *G*
+through *t*, with *G* the module's ``deglitch`` field (0 to 3).
+
+6.2 Idle expiry
+---------------
+
+The decay counter of a module is reloaded with 2^*n* - 1 in every cycle in
+which ``access_i[m]`` is high (raw, before deglitch), with *n* the
+``idle_exp`` field clamped to 4 through 10. In any other cycle it counts down
+by one towards zero, unless the module is flagged. After reset it is zero.
+
+The residency counter is loaded with the ``residency`` field in every cycle
+in which ``available_o[m]`` is low, and counts down by one towards zero in
+every cycle in which it is high.
+
+``idle(t)`` holds when both counters are zero and the module is not flagged.
+With access last high in cycle *a*, and the module available since at least
+*R* cycles, ``idle`` first holds in cycle *a* + 2^*n*.
+
+6.3 Chatter and stuck detection
+-------------------------------
+
+A falling edge of ``access_i[m]`` (high in *t* - 1, low in *t*) in a cycle in
+which ``available_o[m]`` is low withdraws a demand before the module could be
+used. The chatter count counts such edges and is cleared in every cycle in
+which ``available_o[m]`` is high. When it reaches the ``chatter_limit``
+field, the module is flagged as chattering. A limit of 0 disables the check.
+
+The stuck count counts consecutive cycles with ``access_i[m]`` high. When it
+reaches the ``stuck_limit`` field, the module is flagged as stuck. A limit of
+0 disables the check.
+
+A flagged module's decay counter holds and ``idle`` stays low, so the module
+stays in its state. Demand still wakes a flagged module. Flags are sticky
+until software clears them (Section 11).
+
+7. Admission
+============
+
+7.1 Pipeline
+------------
+
+Admission is a pipeline of a request register and two stages.
+
+.. list-table:: Transition pipeline
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - *t*
+     - Request
+     - Next request of each module formed from its next gating state and registered
+   * - *t* + 1
+     - S1
+     - Each domain scans, checks budgets and registers its accept bits and bounds
+   * - *t* + 2
+     - S2
+     - Each module accepted by all its enabled domains is granted; history, ages and heads update
+   * - *t* + 3
+     - Output
+     - ``clk_en_o`` changes; this is the cycle charged against the budgets
+
+7.2 Request formation
+---------------------
+
+In every cycle the next request of each module is formed from its next gating
+state and next wake latch (Section 5.2):
+
+* next state OFF with the wake latch set: ON request;
+* next state PARKING with the wake latch clear: OFF request;
+* otherwise no request.
+
+Because it uses the next state, a transition that S2 grants in cycle *t* is
+not in ``req(t + 1)``. A request carries only its module and direction.
+
+7.3 Entries, weights and classes
+--------------------------------
+
+Entry *e* of domain *d* is a candidate when the floorplan holds a module there
+and the entry's enable bit is set. A module's enabled domains are the domains
+in which its entry is enabled. A candidate is **pending** in cycle *t* when its
+module has a request in ``req(t)`` and is not in flight in *t*.
+
+A pending entry is **certain** when its module has exactly one enabled domain,
+and **shared** otherwise. With *w* the entry's weight in that domain, its
+contribution to the domain's bounds is:
+
+.. list-table:: Interval contribution of a pending entry
+   :header-rows: 1
+
+   * - Class
+     - Direction
+     - Upper bound
+     - Lower bound
+   * - certain
+     - ON
+     - +w
+     - +w
+   * - certain
+     - OFF
+     - -w
+     - -w
+   * - shared
+     - ON
+     - +w
+     - 0
+   * - shared
+     - OFF
+     - 0
+     - -w
+
+Whatever subset of accepted shared entries is finally granted, the domain's
+real step lies between the two bounds.
+
+7.4 Scan order
+--------------
+
+The active configuration gives each domain a queue order, ``order[p]`` for
+positions *p* = 0 to ``NUM_ENTRIES`` - 1, which names the entry at each
+position, and two head pointers, one for certain and one for shared entries,
+both positions. Heads are 0 after reset.
+
+In a cycle without an urgent module in the domain (Section 7.9) the scan
+visits:
+
+1. the positions from the certain head upward, wrapping once through all
+   ``NUM_ENTRIES`` positions, taking the pending certain entries;
+2. then the positions from the shared head upward, wrapping once, taking the
+   pending shared entries.
+
+In a cycle with an urgent module *u* in the domain, the scan visits *u*'s
+entry alone, and only if it is pending.
+
+7.5 Checks
+----------
+
+For the *k*-th visited entry, let *U(k)* and *L(k)* be the sums of the upper
+and lower contributions of visited entries 1 through *k*. Entry *k* passes
+when all of these hold:
+
+* *U(k)* <= ``up``
+* *L(k)* >= -``down``
+* *U(k)* + *SU* <= ``window_up``
+* *L(k)* + *SL* >= -``window_down``
+
+The budgets are the domain's normal set, or its fallback set while the
+domain is on fallback (Section 7.10). *SU* and *SL* are
+the worst window suffixes of Section 7.6.
+
+Acceptance stops at the first visited entry that fails. Every visited entry
+before it is accepted and none after it. Nothing is accepted in a cycle in
+which the domain is frozen or the commit hold is set.
+
+7.6 Window history
+------------------
+
+Let *h(c)* be the domain's exact step of S2 cycle *c*: the sum of +w over the
+modules S2 granted ON in cycle *c* in this domain and -w over those granted
+OFF. The window charged against the budgets is any 8 consecutive values of
+*h*.
+
+When S1 runs in cycle *t*, the steps *h(t - 1)* and older are known. The step
+*h(t)* that S2 makes in the same cycle is not yet known and lies inside the
+bounds registered by S1 (or the bypass) in *t* - 1, widened to contain zero:
+*BU(t - 1)* = max(*U*, 0) and *BL(t - 1)* = min(*L*, 0), with *U* and *L*
+the sums over everything accepted. Widening covers an S2 grant blocked by a
+freeze.
+
+With *E(i)* the sum of the last *i* exact steps *h(t - 1)* back to
+*h(t - i)*, and *E(0)* = 0:
+
+* *SU* = *BU(t - 1)* + max over *i* = 0 to 6 of *E(i)*
+* *SL* = *BL(t - 1)* + min over *i* = 0 to 6 of *E(i)*
+
+A new step accepted in cycle *t* is granted in S2 cycle *t* + 1, so every
+window that contains it holds at most seven older steps: *h(t)*, bounded by
+*BU* and *BL*, and six exact steps. Checking only the sum of the last seven
+steps would be wrong, because an OFF step followed by two ON steps passes
+that check while a later window holds both ON steps.
+
+7.7 In flight and S2
+--------------------
+
+A module is **in flight** in cycle *t* when every one of its enabled domains
+accepted it in *t* - 1. An in-flight module is never pending, so it cannot be
+accepted twice.
+
+In S2 cycle *t*, a module is granted when every one of its enabled domains
+accepted it in *t* - 1 and none of them is frozen in *t*. The grant applies in
+all of its domains in the same cycle or not at all, in the direction of the
+request that S1 accepted. A request that changes or disappears after S1
+accepted it does not cancel the grant.
+
+7.8 Head pointers
+-----------------
+
+At the end of an S1 cycle in which the domain is not frozen, not held and has
+no urgent module, each head is updated:
+
+* if the scan stopped at an entry of that group, the head moves to that
+  entry's position;
+* otherwise, if any entry of the group was accepted, the head moves to the
+  position after the last accepted entry of the group, wrapping to 0;
+* otherwise the head is unchanged.
+
+7.9 Aging and urgency
+---------------------
+
+The age of a request is the number of cycles before *t* in which the module
+has held a request of the same direction in the request register without a
+break, saturating at 255. It is 0 in the first cycle the request is
+registered.
+
+A request is **eligible** in cycle *t* when its age is at least the
+``aging_threshold`` field, the module is not in flight in *t*, and none of
+its enabled domains is frozen in *t*. Requests are ordered by age, the larger
+age first, and then by module number, the smaller first. Each domain's
+**urgent candidate** is its first eligible module in this order. A module
+that is the urgent candidate of every one of its enabled domains in cycle *t*
+is **urgent** in cycle *t* + 1. In that cycle each of its domains scans its
+entry alone.
+
+The globally first eligible request is always urgent one cycle later, and
+urgent modules whose domains are disjoint progress in parallel.
+
+7.10 Freeze, fallback and hold
+------------------------------
+
+Each domain has a freeze input from its droop loop and a fallback input,
+both registered inside the admission engine, so a change in cycle *t* acts
+from cycle *t* + 1. A frozen domain accepts nothing in either direction, S2
+grants nothing that touches it, and its requests are not eligible for
+urgency. The fallback input selects the fallback budget set for S1's checks.
+A step is always charged against the set that S1 used to accept it, so a
+fallback that arrives while a step is in flight does not apply to that step.
+
+The commit hold (Section 11.4) stops every domain's S1 from accepting, and
+blocks the bypass.
+
+7.11 Idle-domain bypass
+-----------------------
+
+A lone hint in an idle domain skips the request register and the scan. In
+each cycle *t* - 1, every domain registers, per entry, a **fit** bit that
+holds when the entry is a candidate, the domain is not frozen, not on
+fallback and not held, the entry's weight is at most ``up``, and the weight
+plus *SU* of cycle *t* - 1 is at most ``window_up``.
+
+A hinted module qualifies in cycle *t* when ``hint(t)`` holds, it is OFF, it
+has no request in ``req(t)``, it is not in flight, and in each of its enabled
+domains: the fit bit of its entry is set, the domain is not frozen, not on
+fallback, not held and has no urgent module in *t*, no module of the domain has a request in
+``req(t)``, and no module of the domain was accepted by the domain in
+*t* - 1. A qualifying module that is the only qualifying module in each of its
+enabled domains is accepted in all of them in cycle *t*, as if by S1, with
+bounds *BU* = +w and *BL* = 0. S2 grants it in *t* + 1 and ``clk_en_o``
+rises in *t* + 2.
+
+The fit bits are computed from registered state one cycle ahead, so the path
+from ``hint_i`` is a few gates to the accept register.
+
+7.12 Grant latency
+------------------
+
+Let *T* be ``aging_threshold``. Consider a request registered first in cycle
+*a*, with no freeze, sensor fault or commit in the interval and no request
+withdrawn before its grant. Its age reaches *T* in *a* + *T*, and from then
+every request older than it is eligible. Let *Q* be the number of pending
+requests older than it in cycle *a* + *T*; later requests are younger and
+never join them.
+
+An urgent module's domains admit nothing else. Their last non-zero step is
+the one S2 makes in the first urgent cycle *u*, so after at most six exact
+steps the window history holds only zeros and the module is accepted by
+cycle *u* + 7 and granted by *u* + 8, because every weight fits every budget
+alone. The next request in the order is eligible and urgent one cycle later.
+This gives the bound
+
+    grant cycle <= *a* + *T* + 9 + 9 x *Q*
+
+with ``clk_en_o`` changing one cycle after the grant and the request
+registered one cycle after the demand. Most requests are granted far sooner,
+because every domain without an urgent module keeps scanning.
+
+The formal build targets a bound of 48 cycles from request to grant over the
+following class: the formal floorplan, every weight, budget, enable and
+queue order free within the validation rules of Section 11.4 (shared
+modules included), the aging threshold free, every module requesting at most
+once in the interval, and no freeze, sensor fault, commit or withdrawn
+request. The review's shared-module case B2 has two domains of six entries
+with every weight at its budgets and needs at least 41 cycles in the best order, because each domain admits one
+weight per window.
+
+8. Preemptive wake path
+=======================
+
+A hint for module *m* is a predecode prediction that its work will issue
+soon. A qualified hint ``hint(t)`` reloads the module's decay counter, cancels
+an OFF that is not yet registered or in flight (as a wake in PARKING does)
+and raises a wake for an OFF module with no deglitch. A lone hint in an idle
+domain uses the bypass of Section 7.11.
+
+A hint high for more than 256 consecutive cycles is flagged as stuck in cycle
+257 of the run. The flag is sticky, masks the hint until software clears it,
+and raises the interrupt when enabled. With ``PREEMPT_EN`` = 0 the hints are
+ignored.
+
+9. Droop loop
+=============
+
+9.1 Samples
+-----------
+
+Each domain has an 8-bit sensor code with a valid bit and even parity. A
+valid sample is **usable** when its parity is correct and the code is not
+above the range's upper limit. A usable code below the range's lower limit is
+a heavy-droop sample and enters the filter as code 0. A sample with bad
+parity or a code above range is discarded.
+
+The filter output is the median of the last three usable samples. It is
+compared with the light and heavy thresholds: a median at or below a
+threshold is a crossing of that level.
+
+9.2 Throttle and freeze
+-----------------------
+
+The throttle level rises to light or heavy when the median has crossed that
+level in the last *N* usable samples, with *N* the persistence count (default
+3). It falls by one level when the median has stayed above the level's
+threshold plus the hysteresis for the release count of usable samples.
+``throttle_o`` shows the level in force. The latency from the port sample
+that completes the persistence condition to ``throttle_o`` is at most 3
+cycles. Any level above none freezes admission in the domain, through a
+register, so S1 sees the freeze one cycle after ``throttle_o`` rises.
+
+The noise model for the throttle figures is: valid samples every cycle,
+uniform noise of plus or minus 3 LSB around the nominal code, one-sample
+spikes at a rate of one in 1,000, and droops whose delivered samples lie
+deeper than the threshold by more than the noise. A spike that lands on a
+droop sample shortens the droop as delivered.
+
+9.3 Faults and fallback
+-----------------------
+
+A parity failure, a code above range, a code below range, a code unchanged
+for the programmed number of valid samples (stuck) and no valid sample for
+the programmed number of cycles (missing) each raise a sticky fault flag
+per domain and kind. While any fault of a domain is set, the domain uses its
+fallback budgets instead of being frozen, and usable samples keep feeding the
+filter. The throttle level may rise while faulty but never falls until
+software clears every fault of the domain. A real droop deep enough to leave
+the range therefore still reaches heavy throttle, and a single spike out of
+range cannot hide later droops. With ``DROOP_EN`` = 0 the sensor inputs are
+ignored, ``throttle_o`` is none, and nothing is frozen or on fallback.
+
+The droop loop is not yet part of the design. Every build currently behaves
+as a build with ``DROOP_EN`` = 0.
+
+10. Progressive sequencer
+=========================
+
+A progressive module has a build-time sub-entry count of 1 to 8. Each
+sub-entry is one admission step of the module's entry, with the entry's
+weight, and drives its own sub-clock enable. Sub-entries turn on in ascending
+order and off in descending order, one step per grant. ``clk_en_o`` follows
+sub-entry 0. Available rises only after the last sub-entry has been on for
+the settle time and falls before the first sub-entry stops. A reversal
+changes the direction of the next step only: a step in flight completes and
+the sequence walks back from where it stands. A module in PARKING returns
+straight to ON only while every sub-entry is still on; otherwise it walks
+back up through WAKING.
+
+The sub-entry count is not programmable. A programmable count could change
+while the module is partly sequenced, and the step would then be charged at
+a weight validated for another step size.
+
+With ``PROGRESSIVE_EN`` = 0 a progressive module gates as a single entry
+whose weight covers the whole module, and each of its sub-clock enables below
+the count equals its ``clk_en_o``. The progressive sequencer is not yet part
+of the design, and every build currently behaves this way.
+
+11. Configuration and registers
+===============================
+
+11.1 APB4 slave
+---------------
+
+The slave has 32-bit data and no wait states: ``pready_o`` is high in the
+access phase of every transfer. ``pslverr_o`` is high in the access phase of
+a transfer to an unmapped address, a write to a read-only register, or a
+shadow write refused during a commit. Writes honour ``pstrb_i`` byte by byte.
+``pprot_i`` is ignored, so every transfer is treated alike. No transfer
+completes while ``rst_ni`` is low.
+
+The configuration and telemetry unit is not yet part of the design. Until it
+is, the active configuration is ``RESET_CONFIG``, every APB transfer
+completes in its access phase with ``pslverr_o`` high and ``prdata_o`` zero,
+and ``irq_o`` is low.
+
+11.2 Register map
+-----------------
+
+Addresses are byte offsets. Registers of removed units read as zero.
+
+.. list-table:: Register map
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - [31:16] 0xBD70, [15:8] domains, [7:3] 0, [2] droop loop, [1] progressive sequencer, [0] preemptive path
+   * - 0x004
+     - ``CTRL``
+     - WO
+     - [0] commit, [1] clear telemetry
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - [0] commit busy
+   * - 0x00C
+     - ``COMMIT_RESULT``
+     - RO
+     - [3:0] error code, [7:4] domain, [11:8] entry
+   * - 0x010
+     - ``IRQ_STATUS``
+     - W1C
+     - [0] commit done, [1] commit rejected, [2] hint stuck, [3] access flagged, [4] sensor fault
+   * - 0x014
+     - ``IRQ_ENABLE``
+     - RW
+     - Same bits as ``IRQ_STATUS``
+   * - 0x018
+     - ``AGING``
+     - RW
+     - [7:0] aging threshold
+   * - 0x01C
+     - ``MONITOR``
+     - RW
+     - [3:0] chatter limit, [27:16] stuck limit
+   * - 0x020, 0x024
+     - ``ACCESS_FLAG``
+     - W1C
+     - One bit per module, modules 0 to 31 then 32 to 63
+   * - 0x028, 0x02C
+     - ``HINT_FLAG``
+     - W1C
+     - One bit per module
+   * - 0x030
+     - ``SENSOR_FAULT``
+     - W1C
+     - One bit per domain, any fault kind
+   * - 0x040 to 0x054
+     - ``SENSOR_*``
+     - RW
+     - Thresholds, hysteresis, range, persistence, release, stuck and missing counts
+   * - 0x400 + 0x40 x *d*
+     - ``DOMAIN_SHADOW``
+     - RW
+     - Queue order, entry enables and weights, normal and fallback budgets of domain *d*
+   * - 0x800 + 4 x *m*
+     - ``MODULE_CFG``
+     - RW
+     - [3:0] idle exponent, [9:4] residency, [15:10] settle, [17:16] deglitch
+   * - 0xA00 + 0x10 x *d*
+     - ``TELEMETRY``
+     - RO
+     - Denied entry-cycles, throttle cycles, peak ramp up and down of domain *d*
+
+11.3 Default configuration
+--------------------------
+
+``DefaultConfig`` enables every candidate, uses the identity queue order and
+the weights below (per sub-entry where the progressive sequencer is present,
+whole module otherwise), and gives every domain normal budgets of 16 per cycle and
+32 per window in each direction, and fallback budgets of 12 and 24.
+
+.. list-table:: Default weights
+   :header-rows: 1
+
+   * - Modules
+     - Weight
+   * - ALUs 0 to 7
+     - 6
+   * - Multipliers 8 to 11, FPUs 14 to 21, predictor and BTB 43 and 44
+     - 8
+   * - Dividers 12 and 13, address generators 24 to 29, prefetcher 59
+     - 5
+   * - Branch units 22 and 23
+     - 4
+   * - Vector register file 51 and L2 banks 60 to 63, whole module
+     - 12
+   * - Vector register file 51, per sub-entry (four)
+     - 3
+   * - L2 banks 60 to 63, per sub-entry (six)
+     - 2
+   * - Load/store units 30 to 33, crypto 58
+     - 7
+   * - Data TLBs 34 and 35, instruction TLB 36
+     - 6
+   * - Instruction-cache banks 37 and 38, register-file slices 45 to 50
+     - 10
+   * - Data-cache banks 39 to 42
+     - 12
+   * - Vector lanes 52 to 57
+     - 9
+
+Every module uses an idle exponent of 4, a residency of 8, a settle of 4
+and a deglitch of 1. The aging threshold is 16, the chatter limit 4 and the
+stuck limit 4095.
+
+11.4 Commit
+-----------
+
+A commit validates the shadow set and rejects it, with an error code and the
+first failing domain and entry, when a weight is above any normal or fallback
+budget of its domain, a module has no enabled entry, or a queue order is not
+a permutation of the positions 0 to ``NUM_ENTRIES`` - 1. From the commit
+request to the swap or rejection, shadow writes are refused with
+``pslverr_o`` and the busy bit is set. A valid set waits for the quiescent
+boundary: the commit hold stops S1 and the bypass, and once S2 is empty the
+set is swapped in one cycle. The hold stays set through the swap cycle, and
+the bypass stays blocked until the fit bits have been recomputed under the
+new set, one cycle after the hold falls. Requests, ages, heads and the window
+history survive a commit, and pending requests are scanned under the new set.
+
+12. Errors and corner cases
+===========================
+
+The table gives the response to each error and to each corner case the
+requirements name.
+
+.. list-table:: Errors and corner cases
+   :header-rows: 1
+
+   * - Case
+     - Response
+   * - Shared entry with budget in one domain only
+     - Not granted anywhere; the other domain's entries continue under interval accounting; aging bounds the wait
+   * - ON and OFF cancelling within a window
+     - Both admitted when every window stays inside budget
+   * - All modules waking from deep idle
+     - Admitted at the budget rate in every domain, each within the bound of Section 7.12
+   * - Access line chattering or stuck
+     - Flagged, idle timer stopped, module stays in its state
+   * - Hint high for more than 256 cycles
+     - Flagged, hint masked until cleared
+   * - Sensor fault
+     - Sticky flag, fallback budgets, usable samples still filtered, throttle never lowered
+   * - Invalid configuration committed
+     - Rejected with code and location, active set unchanged
+   * - Commit while transitions are pending
+     - Pending requests survive and are admitted once under the new set
+   * - Budget tightened mid-window
+     - The window keeps its real history, so admission pauses until the history fits
+
+13. Targets
+===========
+
+.. list-table:: Targets
+   :header-rows: 1
+
+   * - Target
+     - Figure
+   * - Hinted wake in an idle domain to ``clk_en_o``
+     - at most 2 cycles
+   * - Filtered sensor crossing to ``throttle_o``
+     - at most 3 cycles
+   * - Sensor noise of plus or minus 3 LSB with spikes at 1 in 1,000
+     - no false throttle in 10^6 cycles, every droop of 3 or more samples caught
+   * - Worst per-cycle current step per domain on the power-virus trace
+     - at least 3 times lower than ungoverned gating
+   * - Grant latency at 4 domains and 6 entries
+     - at most 48 cycles, proved to depth 60
+   * - Clock at the ASAP7 slow corner
+     - 533 MHz
