@@ -1,0 +1,222 @@
+==========================================
+ballet-DIDT di/dt governor: design review
+==========================================
+
+1. Scope
+========
+
+The architecture was reviewed before design work by reading it against the
+requirements and working concrete cases through it. Each finding below has a
+failing case that was shown step by step, a severity, the fix taken into the
+specification (the interface document), and the test or run that covers it.
+A second reading of the plan against the requirements added the cases of
+Section 3. A cover marked *not built* names a unit that is not yet part of
+the design; its rule is already in the specification.
+
+Test names are given as *bench* / *test* and run under ``make test``.
+
+2. Findings on the architecture
+===============================
+
+The table lists the findings of the first review.
+
+.. list-table:: Review findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - L1
+     - Three certain modules of weight 10 in one domain with budgets of 10.
+       An OFF, then two ONs in the following cycles each pass a check of the
+       window ending at the new step, yet a later window holds +20.
+     - high
+     - S1 checks the worst suffix of the history on each side, with the
+       in-flight step bounded by the registered accepted bound (interface,
+       Section 7.6).
+     - adm / l1_window; top / l1_off_then_two_on; window checker in every
+       random test
+   * - L2
+     - U in {A, F}, X in {A, B}, Y in {B, C}, Z in {C, A}, weights at the
+       budgets, F frozen. U holds A's urgent slot forever, so X, Y and Z
+       refuse each other in a cycle that no urgency breaks.
+     - high
+     - A request is eligible for urgency only while none of its domains is
+       frozen (Section 7.9).
+     - adm / l2_frozen_neighbour
+   * - L3
+     - A shadow write lands in a domain that the commit has already
+       validated. The swap copies an unchecked weight above its budget.
+     - high
+     - Shadow writes are refused with PSLVERR and a busy bit is set from the
+       commit request to the swap or rejection (Section 11.4).
+     - not built (configuration unit)
+   * - L4
+     - Heavy throttle is active and the code falls below range, pins at zero
+       or fails parity. Taking the sensor out of the loop lifts the throttle
+       and the freeze in the middle of the droop.
+     - high
+     - A fault never lowers the throttle level, fallback budgets replace the
+       freeze, and a below-range code is a heavy-droop sample (Section 9.3).
+     - not built (droop loop)
+   * - L5
+     - Four sub-entries, the top one off, the next OFF refused, then a hint
+       returns the module to ON with a sub-entry still off. A lower count
+       committed while the module is on strands upper sub-entries.
+     - medium-high
+     - Return straight to ON only while every sub-entry is on, otherwise walk
+       back up through WAKING. The count is now a build-time constant, which
+       removes the second case (Section 10 and case R2 below).
+     - not built (progressive sequencer)
+   * - L6
+     - Reset drops every clock enable in one cycle. A fallback that takes
+       effect one cycle after S1 accepted a step lets that step exceed the
+       fallback per-cycle budget.
+     - low
+     - Reset is outside the budget guarantee and the checkers restart at
+       release. Every step is charged against the set S1 used (Sections 4
+       and 7.10).
+     - top / reset_mid_traffic; adm / freeze_fallback
+   * - B1
+     - The path from the hint port through the scan to the accept register
+       is about 2.7 ns, and about 2.2 ns even from a register.
+     - high
+     - Request formation is registered ahead of S1, and a per-entry fit bit
+       registered one cycle ahead lets a lone hint in an idle domain load the
+       accept register directly (Section 7.11).
+     - make synth (S1 and bypass paths); hinted-wake latency test not built
+       (preemptive path)
+   * - B2
+     - D1 = {R, A1..A5}, D2 = {R, B1..B5}, every weight at its budgets, all
+       requesting at once. R at D1's head is refused by D2 and holds D1, so
+       A5 is granted near 81 cycles where 41 are enough.
+     - high
+     - Certain entries are scanned before shared entries, ages tie-break by
+       module number, and the specification derives the bound
+       (Sections 7.4, 7.9 and 7.12).
+     - adm / b2_shared; top_b2 / b2_shared_latency; formal trace check
+       (make formal)
+   * - B3
+     - A proof of depth 60 from reset sees only the default configuration,
+       because programming another one over APB takes about 18 cycles.
+     - high
+     - The formal harness drives the active configuration as free constants
+       constrained by the validation rules and held stable.
+     - make formal (free configuration, with a cover of a shared module at
+       its weight limit)
+   * - B4
+     - A persistence of three samples counted from the first median
+       crossing makes the throttle five cycles late.
+     - medium
+     - Latency is counted from the port sample that completes the detection
+       condition, and the specification states the noise model (Section 9.2).
+     - not built (droop loop)
+   * - B5
+     - Age compare, 12-way maximum and the cross-domain AND do not fit in S1.
+     - medium
+     - Urgency is computed one cycle ahead from registered ages and held in a
+       register (Section 7.9).
+     - make synth (aging paths)
+   * - O1
+     - A hint held in cycles t and t+1 on an idle OFF module. The bypass bit
+       is still set in t+1 and S2 grants the ON twice. A hint on a module
+       already ON grants an ON with no request.
+     - high
+     - The bypass requires the module OFF with nothing registered or in
+       flight, from registered state (Section 7.11).
+     - adm / o1_held_hint; top level not built (preemptive path)
+   * - O2
+     - B's ON is registered in t-1 and A is bypassed in t in the same domain.
+       Both are granted in t+1 for +20 against a budget of 16. The window
+       side fails the same way because the bypass never loads the bound.
+     - high
+     - Bypass only while the domain's slice of the request register is empty
+       and nothing of it is accepted, and load +w into the accepted bound.
+     - adm / o2_bypass_and_request
+   * - O3
+     - M's OFF is registered in s and demand arrives in s while S1 accepts
+       the OFF. M returns to ON, available rises in s+1, and clock and
+       available fall together in s+2.
+     - high
+     - Return to ON only once the OFF is neither registered nor in flight
+       (Section 5.2).
+     - top / o3_parking_race
+   * - O4
+     - The request register is formed from the state before S2's update, so
+       an OFF granted in t+1 is pending again in t+2 and its credit admits
+       +22 against a budget of 12.
+     - high
+     - Requests are formed from the next gating state (Section 7.2).
+     - top / o4_back_to_back
+   * - O5
+     - A commit waits for no transition to be registered, which never
+       happens while a request waits for headroom, so admission hangs.
+     - high
+     - The quiescent boundary is S1 and S2 empty under the commit hold, and
+       registered requests carry no configuration (Section 11.4).
+     - adm / hold_quiescent for the engine; commit not built (configuration
+       unit)
+
+3. Cases from the second reading
+================================
+
+The table lists the cases found by reading the plan a second time.
+
+.. list-table:: Second-reading cases
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - R1
+     - Light threshold 100, heavy 80, lower range 40, persistence 3. A real
+       droop delivers 120, 30, 25, 20, 20. The first 30 raises a range fault
+       and takes the sensor out of the loop, so the droop never throttles,
+       and one spike out of range hides every later droop.
+     - high
+     - Usable samples keep feeding the filter after a fault, below-range
+       codes enter it as code 0, and the held level may rise but never fall
+       (Section 9.3).
+     - not built (droop loop); planned test of this sequence
+   * - R2
+     - An L2 bank is ON with one sub-entry of weight 24. A commit sets eight
+       sub-entries of weight 3. The bank's single OFF step removes 24 and is
+       charged 3, so the domain can admit 45 against a budget of 24.
+     - high
+     - The sub-entry count of each progressive module is a build-time
+       constant and not part of the configuration (Section 10).
+     - not built (progressive sequencer)
+   * - R3
+     - In the reduced build the sub-clock enables are held low, so an L2
+       bank becomes available with its sub-clocks stopped, or, read as high,
+       they run from reset without a grant.
+     - high
+     - Without the sequencer each sub-clock enable of a module below its
+       count follows the module's clock enable, and the weight covers the
+       whole module (Sections 5.4 and 10).
+     - top / sub_clk_follow; top_reduced / random
+   * - R4
+     - A commit raises M's weight from 2 to 20 with a window budget of 20.
+       M's hint in the swap cycle finds a fit bit computed under the old set
+       and is admitted with a bound of 2, then S1 accepts 18 more.
+     - high
+     - The bypass is blocked while the commit hold is set, through the swap
+       cycle, and the fit bits are cleared by the hold, so they are
+       recomputed under the new set before the bypass resumes (Sections 7.11
+       and 11.4).
+     - adm / bypass_commit_swap
+   * - R5
+     - Read as a pulse of use, ``access_i`` never rises for an OFF ALU that
+       issue select waits on, so the core hangs. A one-cycle pulse is also
+       lost to a deglitch of two cycles.
+     - high
+     - ``access_i`` is a demand level, raised before issue and held until the
+       module is available and the work is done. Chatter counts demands
+       withdrawn before the module became available (Section 6).
+     - top / demand_level
