@@ -1,0 +1,105 @@
+# ============================================================================
+# Makefile : lint, elaboration, regression, synthesis and mutants
+# ============================================================================
+
+SHELL       := bash
+.SHELLFLAGS := -eu -o pipefail -c
+
+TOP      := bdt_top
+FILELIST := rtl/bdt.f
+INCDIR   := rtl
+BUILD    := build
+INFRA    := $(BUILD)/infra
+
+# Shipped builds and their top-level parameter overrides
+BUILDS         := full reduced
+PARAMS_full    :=
+PARAMS_reduced := PREEMPT_EN=0 PROGRESSIVE_EN=0 DROOP_EN=0
+
+# Extra arguments of the regression runner, e.g. RUN_ARGS="--bench adm"
+RUN_ARGS ?=
+
+# Yosys-abc hangs with a long TMPDIR, so every Yosys run gets /tmp.
+YOSYS := TMPDIR=/tmp yosys
+
+.PHONY: all lint elab test synth synth-report mutants clean
+.PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+
+all: lint elab test
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+lint: $(addprefix lint-,$(BUILDS))
+
+$(addprefix lint-,$(BUILDS)): lint-%: $(FILELIST)
+	@echo "lint-$*: verilator --lint-only -Wall"
+	verilator --lint-only -Wall +incdir+$(INCDIR) -f $(FILELIST) \
+	  --top-module $(TOP) $(addprefix -G,$(PARAMS_$*))
+	@echo "lint-$*: slang -Werror"
+	slang -q -Werror -I $(INCDIR) -f $(FILELIST) --top $(TOP) \
+	  $(addprefix -G ,$(PARAMS_$*))
+
+# ============================================================================
+# Elaboration
+# ============================================================================
+
+ELAB_SCRIPT = \
+  read_slang -D SYNTHESIS -I $(INCDIR) -f $(FILELIST) --top $(TOP) \
+    $(addprefix -G ,$(PARAMS_$*)); \
+  hierarchy -check -top $(TOP); \
+  proc; \
+  flatten; \
+  opt_clean; \
+  check -assert; \
+  select -assert-none t:$$dlatch t:$$adlatch t:$$dlatchsr t:$$sr
+
+elab: $(addprefix elab-,$(BUILDS))
+
+$(addprefix elab-,$(BUILDS)): elab-%: $(FILELIST)
+	@mkdir -p $(INFRA)
+	$(YOSYS) -q -l $(INFRA)/elab-$*.log -p '$(ELAB_SCRIPT); write_rtlil $(INFRA)/elab-$*.il'
+	@# Read_slang ties undriven bits to x, which check cannot see, so look for them.
+	@if grep -n -E "^ *connect .*[0-9]+'[01xz]*[xz]" $(INFRA)/elab-$*.il; then \
+	  echo "elab-$*: undriven bits or explicit x/z values above"; exit 1; fi
+	@echo "elab-$*: passed hierarchy -check, check -assert (no combinational loop," \
+	  "no multiply driven net), no x or z driver (no undriven bit) and no latch"
+
+# ============================================================================
+# Regression
+# ============================================================================
+
+test:
+	python3 dv/run_tests.py $(RUN_ARGS)
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+SYN_WORK  := $(CURDIR)/$(BUILD)/syn
+FLOW_MAKE  = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK)
+
+synth: check-flow
+	$(FLOW_MAKE) synth
+	$(MAKE) --no-print-directory synth-report
+
+synth-report: check-flow
+	python3 syn/report.py --work $(SYN_WORK) \
+	  --libs "$$($(FLOW_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"
+
+.PHONY: check-flow
+check-flow:
+	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
+	  echo "FLOW_HOME must name the OpenROAD flow scripts folder (flow/)"; exit 1; fi
+
+# ============================================================================
+# Mutants
+# ============================================================================
+
+mutants:
+	python3 dv/mutants/run.py
+
+clean:
+	rm -rf $(BUILD)/regress $(BUILD)/syn $(BUILD)/mutants $(INFRA)

@@ -1,0 +1,301 @@
+#!/usr/bin/env python3
+# ============================================================================
+# run_tests.py : build the testbenches and run the regression
+# ============================================================================
+
+import argparse
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import threading
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+
+VERILATOR_ARGS = [
+    "--binary", "--assert", "--timing", "-j", "2",
+    "--x-assign", "unique", "--x-initial", "unique",
+    "-Wno-fatal", "+incdir+rtl",
+]
+
+NAME_PATTERN = re.compile(r"^[A-Za-z0-9_][A-Za-z0-9_.-]*$")
+ERROR_PATTERN = re.compile(r"%Error|TEST FAILED|Assertion failed")
+ASSERTION_PATTERN = re.compile(r"\bassertion\b.*\bfailed\b", re.IGNORECASE)
+
+BUILD_TIMEOUT = 3600
+
+running = set()
+running_lock = threading.Lock()
+
+
+class ListError(Exception):
+    pass
+
+
+# ============================================================================
+# List files
+# ============================================================================
+
+def read_rows(path, min_fields, layout):
+    if not path.is_file():
+        raise ListError(f"{relative(path)}: file is missing")
+    rows = []
+    for number, text in enumerate(path.read_text().splitlines(), 1):
+        text = text.strip()
+        if not text or text.startswith("#"):
+            continue
+        try:
+            fields = shlex.split(text)
+        except ValueError as error:
+            raise ListError(f"{relative(path)}:{number}: cannot parse ({error})")
+        if len(fields) < min_fields:
+            raise ListError(f"{relative(path)}:{number}: expected '{layout}', got '{text}'")
+        rows.append((f"{relative(path)}:{number}", fields))
+    return rows
+
+
+def parse_seed(where, text):
+    if not re.fullmatch(r"[0-9]+", text) or not 0 < int(text) < 2**31:
+        raise ListError(f"{where}: seed '{text}' is not an integer from 1 to 2^31-1")
+    return int(text)
+
+
+def load_benches(path):
+    benches = {}
+    for where, fields in read_rows(path, 3, "name top_module filelist [options]"):
+        name, top, filelist = fields[:3]
+        if not NAME_PATTERN.match(name) or name in benches:
+            raise ListError(f"{where}: bench name '{name}' is invalid or repeated")
+        benches[name] = {"top": top, "filelist": filelist, "options": fields[3:]}
+    return benches
+
+
+def load_regression(path, benches):
+    tests = []
+    seen = set()
+    for where, fields in read_rows(path, 3, "bench test seed [plusargs]"):
+        bench, test = fields[:2]
+        seed = parse_seed(where, fields[2])
+        if bench not in benches:
+            raise ListError(f"{where}: bench '{bench}' is not in the bench list")
+        if not NAME_PATTERN.match(test):
+            raise ListError(f"{where}: test name '{test}' is invalid")
+        plusargs = fields[3:]
+        for plusarg in plusargs:
+            if not plusarg.startswith("+"):
+                raise ListError(f"{where}: '{plusarg}' is not a plusarg")
+        if (bench, test, seed) in seen:
+            raise ListError(f"{where}: {bench} {test} {seed} is listed twice")
+        seen.add((bench, test, seed))
+        tests.append({"bench": bench, "test": test, "seed": seed, "plusargs": plusargs})
+    return tests
+
+
+def load_known(path):
+    known = {}
+    for where, fields in read_rows(path, 4, "bench test seed reason"):
+        key = (fields[0], fields[1], parse_seed(where, fields[2]))
+        known[key] = " ".join(fields[3:])
+    return known
+
+
+# ============================================================================
+# Processes
+# ============================================================================
+
+def run_logged(command, cwd, log_path, timeout):
+    """Run a command with its output in a log; return the exit code or None on time-out."""
+    log_path.parent.mkdir(parents=True, exist_ok=True)
+    with open(log_path, "w") as log:
+        log.write("# " + " ".join(shlex.quote(str(part)) for part in command) + "\n")
+        log.flush()
+        try:
+            process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, start_new_session=True)
+        except OSError as error:
+            log.write(f"cannot start: {error}\n")
+            return 127
+        with running_lock:
+            running.add(process)
+        try:
+            return process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+        finally:
+            with running_lock:
+                running.discard(process)
+
+
+def kill_running():
+    with running_lock:
+        for process in running:
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+
+def build_bench(name, bench, root, build_dir, log_dir):
+    """Build one bench with Verilator; return (binary or None, message)."""
+    mdir = build_dir / name
+    log_path = log_dir / f"{name}.build.log"
+    if not (root / bench["filelist"]).is_file():
+        return None, f"file list {bench['filelist']} is missing"
+    command = ["verilator", *VERILATOR_ARGS, "-f", bench["filelist"],
+               "--top-module", bench["top"], "-Mdir", str(mdir), *bench["options"]]
+    start = time.time()
+    code = run_logged(command, root, log_path, BUILD_TIMEOUT)
+    binary = mdir / f"V{bench['top']}"
+    if code is None:
+        return None, f"build exceeded {BUILD_TIMEOUT} s (log: {relative(log_path)})"
+    if code != 0 or not binary.is_file():
+        return None, f"build failed with exit code {code} (log: {relative(log_path)})"
+    return binary, f"built in {time.time() - start:.0f} s"
+
+
+def check_log(log_path):
+    """Return (passed, reason, figures) from a test log."""
+    lines = log_path.read_text(errors="replace").splitlines()[1:]
+    figures = [line.strip() for line in lines if line.lstrip().startswith("FIGURE")]
+    for line in lines:
+        if ERROR_PATTERN.search(line) or ASSERTION_PATTERN.search(line):
+            return False, line.strip(), figures
+    if not any(line.strip() == "TEST PASSED" for line in lines):
+        return False, "no TEST PASSED line", figures
+    return True, "", figures
+
+
+def run_test(binary, entry, root, log_dir, timeout):
+    """Run one test; return a dict with status pass, fail or timeout."""
+    seed = entry["seed"]
+    log_path = log_dir / f"{entry['bench']}.{entry['test']}.{seed}.log"
+    command = [str(binary), f"+test={entry['test']}", f"+seed={seed}",
+               "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *entry["plusargs"]]
+    code = run_logged(command, root, log_path, timeout)
+    passed, reason, figures = check_log(log_path)
+    result = {"figures": figures, "log": relative(log_path)}
+    if code is None:
+        return {**result, "status": "timeout", "reason": f"wall-clock limit of {timeout} s"}
+    if code != 0 and not reason:
+        reason = f"exit code {code}"
+    elif code != 0:
+        reason = f"exit code {code}: {reason}"
+    return {**result, "status": "pass" if passed and code == 0 else "fail", "reason": reason}
+
+
+def relative(path):
+    try:
+        return str(Path(path).resolve().relative_to(ROOT))
+    except ValueError:
+        return str(path)
+
+
+def run_all(benches, tests, root, build_dir, log_dir, timeout, build_jobs, test_jobs, report):
+    """Build the benches the tests need and run the tests; report(entry, result) per test."""
+    needed = sorted({entry["bench"] for entry in tests})
+    results = []
+    with ThreadPoolExecutor(build_jobs) as builders, ThreadPoolExecutor(test_jobs) as runners:
+        builds = {builders.submit(build_bench, name, benches[name], root, build_dir, log_dir): name
+                  for name in needed}
+        pending = {}
+        for future in as_completed(builds):
+            name = builds[future]
+            binary, message = future.result()
+            print(f"BUILD {'OK  ' if binary else 'FAIL'}  {name}  {message}", flush=True)
+            for entry in (entry for entry in tests if entry["bench"] == name):
+                if binary is None:
+                    result = {"status": "fail", "reason": f"bench {name} did not build",
+                              "figures": [], "log": ""}
+                    results.append((entry, result))
+                    report(entry, result)
+                else:
+                    pending[runners.submit(run_test, binary, entry, root, log_dir,
+                                           timeout)] = entry
+        for future in as_completed(pending):
+            entry = pending[future]
+            result = future.result()
+            results.append((entry, result))
+            report(entry, result)
+    return results
+
+
+# ============================================================================
+# Main
+# ============================================================================
+
+def main():
+    parser = argparse.ArgumentParser(description="Build the testbenches and run the regression.")
+    parser.add_argument("--benches", default="dv/benches.list")
+    parser.add_argument("--regression", default="dv/regression.list")
+    parser.add_argument("--known", default="dv/known_failures.list")
+    parser.add_argument("--build-dir", default="build/regress")
+    parser.add_argument("--timeout", type=int, default=int(os.environ.get("BDT_TEST_TIMEOUT", 900)),
+                        help="wall-clock limit of one test in seconds")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--build-jobs", type=int, default=4)
+    parser.add_argument("--bench", action="append", help="run only this bench (repeatable)")
+    parser.add_argument("--test", action="append", help="run only this test (repeatable)")
+    args = parser.parse_args()
+
+    build_dir = (ROOT / args.build_dir).resolve()
+    log_dir = build_dir / "logs"
+    try:
+        benches = load_benches(ROOT / args.benches)
+        tests = load_regression(ROOT / args.regression, benches)
+        known = load_known(ROOT / args.known)
+    except ListError as error:
+        print(f"ERROR: {error}")
+        return 2
+    tests = [entry for entry in tests
+             if (not args.bench or entry["bench"] in args.bench)
+             and (not args.test or entry["test"] in args.test)]
+    if not tests:
+        print("ERROR: the regression selects no test")
+        return 2
+    for key in sorted(set(known) - {(e["bench"], e["test"], e["seed"]) for e in tests}):
+        print(f"NOTE  known failure {' '.join(map(str, key))} is not in this run")
+
+    counts = {"passed": 0, "failed": 0, "known": 0, "unlisted": 0}
+
+    def report(entry, result):
+        key = (entry["bench"], entry["test"], entry["seed"])
+        columns = [entry["bench"], entry["test"], str(entry["seed"])]
+        if result["status"] == "pass":
+            counts["passed"] += 1
+            label = "PASS"
+            detail = "; ".join(result["figures"])
+            if key in known:
+                detail = (detail + "  " if detail else "") + "(listed as a known failure, now passes)"
+        else:
+            counts["failed"] += 1
+            label = "KNOWN-FAIL" if key in known else "FAIL"
+            counts["known" if key in known else "unlisted"] += 1
+            detail = result["reason"]
+            if result["log"]:
+                detail += f"  (log: {result['log']})"
+            if result["figures"]:
+                detail += "  " + "; ".join(result["figures"])
+        print(f"{label:<10}  {'  '.join(columns)}  {detail}".rstrip(), flush=True)
+
+    try:
+        run_all(benches, tests, ROOT, build_dir, log_dir, args.timeout,
+                args.build_jobs, args.jobs, report)
+    except KeyboardInterrupt:
+        kill_running()
+        raise
+
+    if counts["known"]:
+        print(f"{counts['known']} of the failures are listed known issues")
+    print(f"{counts['passed']} passed, {counts['failed']} failed")
+    return 1 if counts["unlisted"] else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
