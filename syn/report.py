@@ -1,0 +1,129 @@
+#!/usr/bin/env python3
+# ============================================================================
+# report.py : synthesis figures and slow-corner timing
+# ============================================================================
+
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+PLATFORM = "asap7"
+
+STA_SCRIPT = """\
+foreach lib {{{libs}}} {{ read_liberty $lib }}
+read_verilog {netlist}
+link_design {design}
+read_sdc {sdc}
+puts "SECTION wns"
+report_wns
+puts "SECTION worst"
+report_worst_slack -max
+puts "SECTION tns"
+report_tns
+puts "SECTION paths"
+report_checks -path_delay max -group_path_count {count} -endpoint_path_count 1 \\
+  -fields {{fanout}} -digits 1
+puts "SECTION end"
+"""
+
+
+def fail(message):
+    print(f"ERROR: {message}")
+    sys.exit(1)
+
+
+def read_stat(path, design):
+    if not path.is_file():
+        fail(f"{path.name} is missing; run make synth first")
+    text = path.read_text()
+    section = text.split(f"=== {design} ===")
+    if len(section) < 2:
+        fail(f"{path.name} has no statistics section for {design}")
+    cells = re.search(r"^\s*(\d+)\s+[\d.]+\s+cells\s*$", section[-1], re.MULTILINE)
+    area = re.search(rf"Chip area for (?:top )?module '\\{design}': ([\d.]+)", text)
+    sequential = re.search(r"of which used for sequential elements: ([\d.]+)", text)
+    if not (cells and area and sequential):
+        fail(f"{path.name} lacks the cell count, chip area or sequential area line")
+    return int(cells.group(1)), float(area.group(1)), float(sequential.group(1))
+
+
+def run_sta(results, design, libs, count, log_path):
+    netlist = results / "1_2_yosys.v"
+    sdc = results / "1_synth.sdc"
+    for path in (netlist, sdc):
+        if not path.is_file():
+            fail(f"{path.name} is missing; run make synth first")
+    if not libs:
+        fail("no Liberty files were given for the slow corner")
+    script = log_path.with_suffix(".tcl")
+    script.write_text(STA_SCRIPT.format(libs=" ".join(libs), netlist=netlist, design=design,
+                                        sdc=sdc, count=count))
+    result = subprocess.run(["sta", "-no_init", "-no_splash", "-exit", str(script)],
+                            capture_output=True, text=True)
+    log_path.write_text(result.stdout + result.stderr)
+    if result.returncode != 0 or "SECTION end" not in result.stdout:
+        fail(f"OpenSTA failed with exit code {result.returncode} (log: {log_path})")
+    return result.stdout
+
+
+def section(text, name):
+    match = re.search(rf"^SECTION {name}\n(.*?)^SECTION ", text, re.MULTILINE | re.DOTALL)
+    if not match:
+        fail(f"the timing report has no {name} section")
+    return match.group(1)
+
+
+def parse_paths(text):
+    paths = []
+    for block in re.split(r"^Startpoint: ", text, flags=re.MULTILINE)[1:]:
+        start = block.split("\n", 1)[0].split(" (")[0]
+        end = re.search(r"^Endpoint: (\S+)", block, re.MULTILINE)
+        slack = re.search(r"^\s*(-?[\d.]+)\s+slack \((?:VIOLATED|MET)\)", block, re.MULTILINE)
+        arrival = re.search(r"^\s*(-?[\d.]+)\s+data arrival time", block, re.MULTILINE)
+        if not (end and slack and arrival):
+            fail("a timing path has no endpoint, arrival or slack line")
+        paths.append((float(slack.group(1)), float(arrival.group(1)), start, end.group(1)))
+    if not paths:
+        fail("the timing report lists no path")
+    return paths
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Print synthesis and slow-corner timing figures.")
+    parser.add_argument("--work", required=True, help="WORK_HOME of the flow run")
+    parser.add_argument("--libs", required=True, help="Liberty files of the slow corner")
+    parser.add_argument("--paths", type=int, default=40, help="number of endpoints listed")
+    parser.add_argument("--design", default="bdt_top")
+    args = parser.parse_args()
+    design = args.design
+
+    work = Path(args.work)
+    reports = work / "reports" / PLATFORM / design / "base"
+    results = work / "results" / PLATFORM / design / "base"
+    cells, area, sequential = read_stat(reports / "synth_stat.txt", design)
+    timing = run_sta(results, design, args.libs.split(), args.paths, work / "sta_wc.log")
+
+    wns = re.search(r"wns\s+(?:max\s+)?(-?[\d.]+)", section(timing, "wns"))
+    worst = re.search(r"worst slack\s+(?:max\s+)?(-?[\d.]+)", section(timing, "worst"))
+    tns = re.search(r"tns\s+(?:max\s+)?(-?[\d.]+)", section(timing, "tns"))
+    if not (wns and worst and tns):
+        fail("the timing report has no wns, worst slack or tns figure")
+    paths = parse_paths(section(timing, "paths"))
+
+    print("Synthesis (ASAP7, OpenROAD flow synth)")
+    print(f"  cells             {cells}")
+    print(f"  area              {area:.3f} um^2 ({sequential:.3f} um^2 sequential)")
+    print("Timing (OpenSTA, slow corner WC, clock clk_i)")
+    print(f"  worst neg. slack  {float(wns.group(1)):.1f} ps")
+    print(f"  worst slack       {float(worst.group(1)):.1f} ps")
+    print(f"  total neg. slack  {float(tns.group(1)):.1f} ps")
+    print(f"  worst setup paths (one per endpoint, full report: {work / 'sta_wc.log'})")
+    print(f"  {'slack':>8}  {'arrival':>8}  startpoint -> endpoint")
+    for slack, arrival, start, end in paths:
+        print(f"  {slack:8.1f}  {arrival:8.1f}  {start} -> {end}")
+
+
+if __name__ == "__main__":
+    main()
