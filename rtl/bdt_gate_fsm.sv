@@ -1,0 +1,186 @@
+// ============================================================================
+// bdt_gate_fsm.sv : gating state and request register of one module
+// ============================================================================
+
+module bdt_gate_fsm
+  import bdt_pkg::*;
+(
+  input  logic        clk_i,
+  // Assertions sample the reset in their disable condition
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic        rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+  // Only the settle field is used here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  module_cfg_t cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic        demand_i,
+  input  logic        hint_i,
+  input  logic        idle_i,
+  input  logic        grant_i,
+  input  logic        grant_on_i,
+  input  logic        in_flight_i,
+  output request_t    req_o,
+  output logic        module_off_o,
+  output logic        clk_en_o,
+  output logic        available_o
+);
+
+  `include "bdt_assert.svh"
+
+  typedef logic [$bits(cfg_i.settle)-1:0] settle_t;
+
+  gate_state_e state_d, state_q;
+  settle_t settle_d, settle_q;
+  logic latch_d, latch_q;
+  request_t req_d, req_q;
+  logic clk_en_d, clk_en_q;
+  logic available_d, available_q;
+
+  logic wake;
+  logic grant_on;
+  logic grant_off;
+  logic off_registered;
+  logic next_idle;
+
+  assign wake           = demand_i || hint_i;
+  assign grant_on       = grant_i && grant_on_i;
+  assign grant_off      = grant_i && !grant_on_i;
+  assign off_registered = req_q.valid && (req_q.dir == DirOff);
+
+  // ==========================================================================
+  // Next state
+  // ==========================================================================
+
+  always_comb begin
+    state_d  = state_q;
+    settle_d = settle_q;
+    unique case (state_q)
+      GateOff: begin
+        if (grant_on) begin
+          state_d  = GateWaking;
+          settle_d = (cfg_i.settle == '0) ? settle_t'(1) : cfg_i.settle;
+        end
+      end
+      GateWaking: begin
+        if (settle_q <= settle_t'(1)) begin
+          state_d  = GateOn;
+          settle_d = '0;
+        end else begin
+          settle_d = settle_q - 1'b1;
+        end
+      end
+      GateOn: begin
+        if (idle_i && !wake) begin
+          state_d = GateParking;
+        end
+      end
+      GateParking: begin
+        if (grant_off) begin
+          state_d = GateOff;
+        end else if ((wake || latch_q) && !off_registered && !in_flight_i) begin
+          state_d = GateOn;
+        end
+      end
+      default: begin
+        state_d = GateOff;
+      end
+    endcase
+  end
+
+  // ==========================================================================
+  // Wake latch and request formation
+  // ==========================================================================
+
+  assign next_idle = (state_d == GateOff) || (state_d == GateParking);
+  assign latch_d   = next_idle && (latch_q || wake);
+
+  always_comb begin
+    req_d = '0;
+    if ((state_d == GateOff) && latch_d) begin
+      req_d = '{valid: 1'b1, dir: DirOn};
+    end else if ((state_d == GateParking) && !latch_d) begin
+      req_d = '{valid: 1'b1, dir: DirOff};
+    end
+  end
+
+  // ==========================================================================
+  // Outputs
+  // ==========================================================================
+
+  assign clk_en_d     = (state_d != GateOff);
+  assign available_d  = (state_d == GateOn);
+
+  assign req_o        = req_q;
+  assign module_off_o = (state_q == GateOff);
+  assign clk_en_o     = clk_en_q;
+  assign available_o  = available_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q     <= GateOff;
+      settle_q    <= '0;
+      latch_q     <= 1'b0;
+      req_q       <= '0;
+      clk_en_q    <= 1'b0;
+      available_q <= 1'b0;
+    end else begin
+      state_q     <= state_d;
+      settle_q    <= settle_d;
+      latch_q     <= latch_d;
+      req_q       <= req_d;
+      clk_en_q    <= clk_en_d;
+      available_q <= available_d;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Cycles the clock has been enabled, for the settle check
+  localparam int unsigned EnabledWidth = $bits(settle_t) + 1;
+
+  logic     [EnabledWidth-1:0] enabled_cycles_q;
+  logic     [EnabledWidth-1:0] settle_load;
+
+  request_t                    granted;
+
+  assign granted     = '{valid: 1'b1, dir: dir_e'(grant_on_i)};
+  assign settle_load = (cfg_i.settle == '0) ? EnabledWidth'(1) : EnabledWidth'(cfg_i.settle);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      enabled_cycles_q <= '0;
+    end else if (!clk_en_q) begin
+      enabled_cycles_q <= '0;
+    end else if (enabled_cycles_q != '1) begin
+      enabled_cycles_q <= enabled_cycles_q + 1'b1;
+    end
+  end
+`endif
+
+  `BDT_ASSERT(LeaveOffOnlyOnGrant, state_q == GateOff && !grant_on |=> state_q == GateOff)
+  `BDT_ASSERT(EnterOffOnlyOnGrant, state_q != GateOff && !grant_off |=> state_q != GateOff)
+  `BDT_ASSERT(OnGrantOnlyWhenOff, grant_on |-> state_q == GateOff)
+  `BDT_ASSERT(OffGrantOnlyWhenParking, grant_off |-> state_q == GateParking)
+  `BDT_ASSERT(GrantOnlyInFlight, grant_i |-> in_flight_i)
+  `BDT_ASSERT(GrantMatchesRequest, grant_i |-> $past(hint_i) || ($past(req_q) == granted))
+  `BDT_ASSERT(AvailableNeedsClock, available_o |-> clk_en_o)
+  `BDT_ASSERT(AvailableAfterSettle, $rose(available_o) |-> enabled_cycles_q >= settle_load)
+  `BDT_ASSERT(AvailableFallsBeforeClock, available_o |=> clk_en_o ##1 clk_en_o)
+  `BDT_ASSERT(WakingCountsDown, state_q == GateWaking |-> settle_q != '0)
+  `BDT_ASSERT(LatchOnlyWhileIdle, latch_q |-> state_q == GateOff || state_q == GateParking)
+  `BDT_ASSERT(OnRequestOnlyWhenOff,
+              req_q.valid && req_q.dir == DirOn |-> state_q == GateOff && latch_q)
+  `BDT_ASSERT(OffRequestOnlyWhenParking,
+              req_q.valid && req_q.dir == DirOff |-> state_q == GateParking && !latch_q)
+  `BDT_ASSERT(OutputsFollowState,
+              clk_en_o == (state_q != GateOff) && available_o == (state_q == GateOn))
+
+  `BDT_COVER(WakeFromOff, state_q == GateOff && grant_on)
+  `BDT_COVER(ParkingReturnsOn, state_q == GateParking && state_d == GateOn)
+  `BDT_COVER(ParkingWakeLatched, state_q == GateParking && grant_off && latch_d)
+
+endmodule
