@@ -9,9 +9,10 @@
 # declarations, assertion macros and `ifndef SYNTHESIS blocks, and each takes
 # the first operator of the fixed list below that applies to it. A line is
 # control logic when it is a condition or a select, or assigns a state, valid,
-# enable, request, grant or flag signal, and data logic otherwise. Half of the
-# draw (rounded up) comes from control lines. Lines already in the table are
-# not drawn again, and ids continue after the highest one in the table.
+# enable, request, grant or flag signal that is not a counter, and data logic
+# otherwise. Half of the draw (rounded up) comes from control lines. Lines
+# already in the table are not drawn again, and ids continue after the
+# highest one in the table.
 
 set -euo pipefail
 
@@ -150,7 +151,7 @@ candidates() {
 
     new = mutate(code, from)
     if (new == "") next
-    kind = (condition || code ~ /\?/ || lhs ~ control) ? "control" : "data"
+    kind = (condition || code ~ /\?/ || (lhs ~ control && lhs !~ /count/)) ? "control" : "data"
     printf "%s\t%d\t%s\t%s\t%s\n", FILENAME, FNR, kind, code, new
   }
   ' "${files[@]}"
