@@ -60,11 +60,12 @@ elab: $(addprefix elab-,$(BUILDS))
 $(addprefix elab-,$(BUILDS)): elab-%: $(FILELIST)
 	@mkdir -p $(INFRA)
 	$(YOSYS) -q -l $(INFRA)/elab-$*.log -p '$(ELAB_SCRIPT); write_rtlil $(INFRA)/elab-$*.il'
-	@# Read_slang ties undriven bits to x, which check cannot see, so look for them.
-	@if grep -n -E "^ *connect .*[0-9]+'[01xz]*[xz]" $(INFRA)/elab-$*.il; then \
-	  echo "elab-$*: undriven bits or explicit x/z values above"; exit 1; fi
-	@echo "elab-$*: passed hierarchy -check, check -assert (no combinational loop," \
-	  "no multiply driven net), no x or z driver (no undriven bit) and no latch"
+	@# Read_slang ties undriven bits to x, which check cannot see, so look for
+	@# wires tied to x or z. Don't-care inputs of cells made by proc are fine.
+	@if grep -n -E "^  connect .*[0-9]+'[01xz]*[xz]" $(INFRA)/elab-$*.il; then \
+	  echo "elab-$*: wires above are undriven or tied to x or z"; exit 1; fi
+	@echo "elab-$*: passed hierarchy -check, check -assert (no combinational loop" \
+	  "or multiply driven net), no undriven or x-tied wire and no latch"
 
 # ============================================================================
 # Regression
