@@ -78,9 +78,11 @@ test:
 # Synthesis
 # ============================================================================
 
+# The machine is shared, so the flow gets two cores unless told otherwise.
 SYN_WORK  := $(CURDIR)/$(BUILD)/syn
+SYN_CORES ?= 2
 FLOW_MAKE  = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK)
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
 
 synth: check-flow
 	$(FLOW_MAKE) synth
