@@ -1,0 +1,152 @@
+// ============================================================================
+// bdt_adm_bypass.sv : fit bits and the idle-domain bypass
+// ============================================================================
+
+`include "bdt_assert.svh"
+
+module bdt_adm_bypass
+  import bdt_pkg::*;
+#(
+    parameter int unsigned NUM_MODULES = MaxModules,
+    parameter int unsigned NUM_DOMAINS = MaxDomains,
+    parameter int unsigned NUM_ENTRIES = MaxEntries,
+    parameter floorplan_t  FLOORPLAN   = DefaultFloorplan
+) (
+    input  logic                                           clk_i,
+    input  logic                                           rst_ni,
+    // Only the weights and the normal budgets are used here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  domain_cfg_t [NUM_DOMAINS-1:0]                  domain_cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [NUM_DOMAINS-1:0][NUM_ENTRIES-1:0] candidate_i,
+    input  logic        [NUM_DOMAINS-1:0]                  frozen_i,
+    input  logic        [NUM_DOMAINS-1:0]                  fallback_i,
+    input  logic                                           hold_i,
+    input  sum_t        [NUM_DOMAINS-1:0]                  upper_suffix_i,
+    input  logic        [NUM_DOMAINS-1:0]                  domain_urgent_i,
+    input  logic        [NUM_DOMAINS-1:0]                  domain_requested_i,
+    input  logic        [NUM_DOMAINS-1:0]                  domain_accepted_i,
+    input  logic        [NUM_MODULES-1:0]                  hint_i,
+    input  logic        [NUM_MODULES-1:0]                  module_off_i,
+    input  request_t    [NUM_MODULES-1:0]                  req_i,
+    input  logic        [NUM_MODULES-1:0]                  in_flight_i,
+    input  logic        [NUM_MODULES-1:0]                  active_i,
+    output logic        [NUM_DOMAINS-1:0][NUM_ENTRIES-1:0] bypass_o,
+    output logic        [NUM_MODULES-1:0]                  module_bypass_o
+);
+
+  // ==========================================================================
+  // Fit bits
+  // ==========================================================================
+
+  // Computed one cycle ahead and cleared under the hold, so after a swap
+  // the bypass waits for bits taken under the new set.
+  logic [NUM_DOMAINS-1:0][NUM_ENTRIES-1:0] fit_q, fit_d;
+
+  always_comb begin
+    sum_t weight;
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        weight = sum_t'(domain_cfg_i[d].entry[e].weight);
+        fit_d[d][e] = candidate_i[d][e] && !frozen_i[d] && !fallback_i[d] && !hold_i
+                   && (weight <= sum_t'(domain_cfg_i[d].normal.up))
+                   && (weight + upper_suffix_i[d] <= sum_t'(domain_cfg_i[d].normal.window_up));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fit_q <= '0;
+    end else begin
+      fit_q <= fit_d;
+    end
+  end
+
+  // ==========================================================================
+  // Qualification
+  // ==========================================================================
+
+  logic [NUM_DOMAINS-1:0] domain_open;
+  logic [NUM_MODULES-1:0] closed;
+  logic [NUM_MODULES-1:0] ready;
+  logic [NUM_MODULES-1:0] qualify;
+
+  assign domain_open = ~frozen_i & ~fallback_i & ~domain_urgent_i & ~domain_requested_i
+                     & ~domain_accepted_i & {NUM_DOMAINS{!hold_i}};
+
+  // Everything but the hint comes from registers.
+  always_comb begin
+    closed = '0;
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        if (FLOORPLAN[d][e].valid && int'(FLOORPLAN[d][e].module_id) < NUM_MODULES) begin
+          closed[int'(FLOORPLAN[d][e].module_id)] |= candidate_i[d][e] && !(fit_q[d][e] && domain_open[d]);
+        end
+      end
+    end
+    for (int unsigned m = 0; m < NUM_MODULES; m++) begin
+      ready[m] = active_i[m] && module_off_i[m] && !req_i[m].valid && !in_flight_i[m] && !closed[m];
+    end
+  end
+
+  assign qualify = ready & hint_i;
+
+  // ==========================================================================
+  // Sole qualifier per domain
+  // ==========================================================================
+
+  logic [NUM_DOMAINS-1:0][NUM_ENTRIES-1:0] qualify_entry;
+  logic [NUM_MODULES-1:0]                  crowded;
+  logic [NUM_MODULES-1:0]                  module_bypass;
+
+  always_comb begin
+    logic others;
+    qualify_entry = '0;
+    crowded       = '0;
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        if (FLOORPLAN[d][e].valid && int'(FLOORPLAN[d][e].module_id) < NUM_MODULES) begin
+          qualify_entry[d][e] = candidate_i[d][e] && qualify[int'(FLOORPLAN[d][e].module_id)];
+        end
+      end
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        if (FLOORPLAN[d][e].valid && int'(FLOORPLAN[d][e].module_id) < NUM_MODULES) begin
+          others = 1'b0;
+          for (int unsigned f = 0; f < NUM_ENTRIES; f++) begin
+            if (f != e) others |= qualify_entry[d][f];
+          end
+          crowded[int'(FLOORPLAN[d][e].module_id)] |= candidate_i[d][e] && others;
+        end
+      end
+    end
+    module_bypass = qualify & ~crowded;
+  end
+
+  always_comb begin
+    bypass_o = '0;
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        if (FLOORPLAN[d][e].valid && int'(FLOORPLAN[d][e].module_id) < NUM_MODULES) begin
+          bypass_o[d][e] = candidate_i[d][e] && module_bypass[int'(FLOORPLAN[d][e].module_id)];
+        end
+      end
+    end
+  end
+
+  assign module_bypass_o = module_bypass;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  `BDT_ASSERT(NoBypassWhileHold, !hold_i || module_bypass == '0)
+  `BDT_ASSERT(BypassOnlyOff, (module_bypass & ~(module_off_i & hint_i)) == '0)
+  `BDT_ASSERT(FitClearedUnderHold, !$past(hold_i) || fit_q == '0)
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : gen_domain_check
+    `BDT_ASSERT(OneBypassPerDomain, $onehot0(bypass_o[d]))
+    `BDT_ASSERT(BypassInOpenDomain, bypass_o[d] == '0 || domain_open[d])
+  end
+
+endmodule
