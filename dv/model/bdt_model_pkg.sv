@@ -1,0 +1,318 @@
+// ============================================================================
+// bdt_model_pkg.sv : cycle model of the governor block
+// ============================================================================
+
+package bdt_model_pkg;
+
+  import bdt_pkg::*;
+  import bdt_adm_model_pkg::*;
+
+  // ==========================================================================
+  // Block model
+  // ==========================================================================
+
+  class bdt_model;
+
+    int unsigned      num_modules;
+    int unsigned      num_domains;
+    int unsigned      num_entries;
+    int unsigned      num_progressive;
+    floorplan_t       floorplan;
+    progressive_map_t progressive_map;
+    config_t          active_cfg;
+    bdt_adm_model     adm;
+
+    // Gating state, wake latches and request register
+    gate_state_e               state        [MaxModules];
+    int unsigned               settle_count [MaxModules];
+    bit                        wake_latch   [MaxModules];
+    request_t [MaxModules-1:0] req;
+
+    // Activity monitors
+    int unsigned run_length    [MaxModules];
+    bit          access_last   [MaxModules];
+    int unsigned decay         [MaxModules];
+    int unsigned residency     [MaxModules];
+    int unsigned chatter_count [MaxModules];
+    int unsigned stuck_count   [MaxModules];
+    bit          chatter_flag  [MaxModules];
+    bit          stuck_flag    [MaxModules];
+
+    // Results of the last step
+    logic [MaxModules-1:0] grant;
+    logic [MaxModules-1:0] grant_on;
+    logic [MaxModules-1:0] in_flight;
+    logic [MaxModules-1:0] demand;
+    logic [MaxModules-1:0] idle;
+    int                    step_sum     [MaxDomains];
+    longint unsigned       cycle;
+
+    // Inconsistencies between the admission model and the gating state
+    int unsigned errors;
+    string       first_error;
+
+    function new(input int unsigned      num_modules,
+                 input int unsigned      num_domains,
+                 input int unsigned      num_entries,
+                 input int unsigned      num_progressive,
+                 input floorplan_t       floorplan,
+                 input progressive_map_t progressive_map,
+                 input config_t          reset_config);
+      this.num_modules     = num_modules;
+      this.num_domains     = num_domains;
+      this.num_entries     = num_entries;
+      this.num_progressive = num_progressive;
+      this.floorplan       = floorplan;
+      this.progressive_map = progressive_map;
+      this.active_cfg      = reset_config;
+      adm = new(num_modules, num_domains, num_entries, floorplan);
+      errors      = 0;
+      first_error = "";
+      reset();
+    endfunction
+
+    // ========================================================================
+    // Reset
+    // ========================================================================
+
+    function void reset();
+      for (int unsigned m = 0; m < MaxModules; m++) begin
+        state[m]         = GateOff;
+        settle_count[m]  = 0;
+        wake_latch[m]    = 1'b0;
+        run_length[m]    = 0;
+        access_last[m]   = 1'b0;
+        decay[m]         = 0;
+        residency[m]     = 0;
+        chatter_count[m] = 0;
+        stuck_count[m]   = 0;
+        chatter_flag[m]  = 1'b0;
+        stuck_flag[m]    = 1'b0;
+      end
+      req       = '0;
+      grant     = '0;
+      grant_on  = '0;
+      in_flight = '0;
+      demand    = '0;
+      idle      = '0;
+      for (int unsigned d = 0; d < MaxDomains; d++) step_sum[d] = 0;
+      cycle = 0;
+      adm.reset();
+      adm.set_config(active_cfg.domain, active_cfg.global_cfg.aging_threshold);
+    endfunction
+
+    // ========================================================================
+    // Registered outputs of the current cycle
+    // ========================================================================
+
+    function logic [MaxModules-1:0] clk_en_o();
+      logic [MaxModules-1:0] value;
+      value = '0;
+      for (int unsigned m = 0; m < num_modules; m++) value[m] = (state[m] != GateOff);
+      return value;
+    endfunction
+
+    function logic [MaxModules-1:0] available_o();
+      logic [MaxModules-1:0] value;
+      value = '0;
+      for (int unsigned m = 0; m < num_modules; m++) value[m] = (state[m] == GateOn);
+      return value;
+    endfunction
+
+    // Without the progressive sequencer every row below the count follows its module.
+    function logic [MaxProgressive-1:0][MaxSubEntries-1:0] sub_clk_en_o();
+      logic [MaxProgressive-1:0][MaxSubEntries-1:0] value;
+      int unsigned                                  module_id;
+      value = '0;
+      for (int unsigned p = 0; p < num_progressive; p++) begin
+        module_id = int'(progressive_map[p].module_id);
+        for (int unsigned s = 0; s < MaxSubEntries; s++) begin
+          if (s < int'(progressive_map[p].sub_count) && module_id < num_modules) begin
+            value[p][s] = (state[module_id] != GateOff);
+          end
+        end
+      end
+      return value;
+    endfunction
+
+    // The droop loop is not built, so no domain is ever throttled.
+    function throttle_e throttle_o(input int unsigned domain);
+      return ThrottleNone;
+    endfunction
+
+    function bit flagged(input int unsigned m);
+      return chatter_flag[m] || stuck_flag[m];
+    endfunction
+
+    // ========================================================================
+    // Activity monitor terms of the current cycle
+    // ========================================================================
+
+    function bit demand_of(input int unsigned m, input bit access);
+      return access && (run_length[m] >= int'(active_cfg.module_cfg[m].deglitch));
+    endfunction
+
+    function bit idle_of(input int unsigned m);
+      return (decay[m] == 0) && (residency[m] == 0) && !flagged(m);
+    endfunction
+
+    function int unsigned decay_reload(input int unsigned m);
+      int unsigned exponent;
+      exponent = int'(active_cfg.module_cfg[m].idle_exp);
+      if (exponent < 4) exponent = 4;
+      if (exponent > 10) exponent = 10;
+      return (1 << exponent) - 1;
+    endfunction
+
+    function void note_error(input string text);
+      if (errors == 0) first_error = text;
+      errors++;
+    endfunction
+
+    // ========================================================================
+    // One clock cycle with the inputs of the cycle
+    // ========================================================================
+
+    // The hint input is ignored because the preemptive path is not built.
+    function void step(input logic [MaxModules-1:0] access, input logic [MaxModules-1:0] hint);
+      gate_state_e               next_state  [MaxModules];
+      int unsigned               next_settle [MaxModules];
+      bit                        next_latch  [MaxModules];
+      request_t [MaxModules-1:0] next_req;
+      logic [MaxModules-1:0]     module_off;
+      bit                        wake;
+      bit                        available;
+      bit                        off_registered;
+      int unsigned               settle;
+      int unsigned               limit;
+
+      // S2 of this cycle
+      adm.get_s2(grant, grant_on, in_flight, step_sum);
+
+      // Gating state, wake latch and next request
+      next_req = '0;
+      for (int unsigned m = 0; m < MaxModules; m++) begin
+        next_state[m]  = state[m];
+        next_settle[m] = settle_count[m];
+        next_latch[m]  = wake_latch[m];
+        if (m >= num_modules) begin
+          if (grant[m]) note_error($sformatf("cycle %0d: grant of module %0d outside the build",
+                                             cycle, m));
+          continue;
+        end
+
+        wake      = demand_of(m, access[m]);
+        demand[m] = wake;
+        idle[m]   = idle_of(m);
+        off_registered = req[m].valid && (req[m].dir == DirOff);
+
+        if (grant[m] && grant_on[m] && state[m] != GateOff) begin
+          note_error($sformatf("cycle %0d: ON grant of module %0d in state %s",
+                               cycle, m, state[m].name()));
+        end
+        if (grant[m] && !grant_on[m] && state[m] != GateParking) begin
+          note_error($sformatf("cycle %0d: OFF grant of module %0d in state %s",
+                               cycle, m, state[m].name()));
+        end
+
+        unique case (state[m])
+          GateOff: begin
+            if (grant[m] && grant_on[m]) begin
+              settle = int'(active_cfg.module_cfg[m].settle);
+              next_state[m]  = GateWaking;
+              next_settle[m] = (settle == 0) ? 1 : settle;
+            end
+          end
+          GateWaking: begin
+            if (settle_count[m] <= 1) begin
+              next_state[m]  = GateOn;
+              next_settle[m] = 0;
+            end else begin
+              next_settle[m] = settle_count[m] - 1;
+            end
+          end
+          GateOn: begin
+            if (idle[m] && !wake) next_state[m] = GateParking;
+          end
+          GateParking: begin
+            if (grant[m] && !grant_on[m]) begin
+              next_state[m] = GateOff;
+            end else if ((wake || wake_latch[m]) && !off_registered && !in_flight[m]) begin
+              next_state[m] = GateOn;
+            end
+          end
+          default: ;
+        endcase
+
+        if (next_state[m] == GateWaking || next_state[m] == GateOn) begin
+          next_latch[m] = 1'b0;
+        end else if (wake) begin
+          next_latch[m] = 1'b1;
+        end
+
+        if (next_state[m] == GateOff && next_latch[m]) begin
+          next_req[m] = '{valid: 1'b1, dir: DirOn};
+        end else if (next_state[m] == GateParking && !next_latch[m]) begin
+          next_req[m] = '{valid: 1'b1, dir: DirOff};
+        end
+      end
+
+      // S1 with the registered request and gating state
+      for (int unsigned m = 0; m < MaxModules; m++) begin
+        module_off[m] = (m < num_modules) && (state[m] == GateOff);
+      end
+      adm.clock(req, module_off, '0, '0, '0, 1'b0);
+
+      // Monitor counters and flags
+      for (int unsigned m = 0; m < num_modules; m++) begin
+        available = (state[m] == GateOn);
+
+        if (access[m]) begin
+          decay[m] = decay_reload(m);
+        end else if (!flagged(m) && decay[m] > 0) begin
+          decay[m] = decay[m] - 1;
+        end
+
+        if (!available) begin
+          residency[m] = int'(active_cfg.module_cfg[m].residency);
+        end else if (residency[m] > 0) begin
+          residency[m] = residency[m] - 1;
+        end
+
+        if (available) begin
+          chatter_count[m] = 0;
+        end else if (access_last[m] && !access[m] && chatter_count[m] < 15) begin
+          chatter_count[m] = chatter_count[m] + 1;
+        end
+        limit = int'(active_cfg.global_cfg.chatter_limit);
+        if (limit != 0 && chatter_count[m] >= limit) chatter_flag[m] = 1'b1;
+
+        if (!access[m]) begin
+          stuck_count[m] = 0;
+        end else if (stuck_count[m] < 4095) begin
+          stuck_count[m] = stuck_count[m] + 1;
+        end
+        limit = int'(active_cfg.global_cfg.stuck_limit);
+        if (limit != 0 && stuck_count[m] >= limit) stuck_flag[m] = 1'b1;
+
+        if (!access[m]) begin
+          run_length[m] = 0;
+        end else if (run_length[m] < 3) begin
+          run_length[m] = run_length[m] + 1;
+        end
+        access_last[m] = access[m];
+      end
+
+      // Registers
+      for (int unsigned m = 0; m < MaxModules; m++) begin
+        state[m]        = next_state[m];
+        settle_count[m] = next_settle[m];
+        wake_latch[m]   = next_latch[m];
+      end
+      req = next_req;
+      cycle++;
+    endfunction
+
+  endclass
+
+endpackage

@@ -1,0 +1,531 @@
+// ============================================================================
+// bdt_tb_check_pkg.sv : port checkers of the governor block
+// ============================================================================
+
+package bdt_tb_check_pkg;
+
+  import bdt_pkg::*;
+
+  // ==========================================================================
+  // Records
+  // ==========================================================================
+
+  // One registered request as seen from the ports
+  typedef struct {
+    int unsigned     module_id;
+    bit              on;
+    longint          registered;   // first cycle in the request register
+    longint          demand;       // cycle of the demand that set the wake (ON only)
+    longint          finished;     // grant cycle, or the cycle the request was dropped
+    bit              done;
+    bit              granted;
+  } request_record_t;
+
+  // ==========================================================================
+  // Checker
+  // ==========================================================================
+
+  // Works from the ports and the reset configuration only. The gating state is
+  // decoded from clk_en_o and available_o, and the request register is rebuilt
+  // from the rules of request formation.
+  class bdt_tb_checker;
+
+    int unsigned      num_modules;
+    int unsigned      num_domains;
+    int unsigned      num_progressive;
+    progressive_map_t progressive_map;
+    config_t          cfg;
+
+    // Weight of each module in each of its enabled domains
+    int unsigned member_count  [MaxModules];
+    int unsigned member_domain [MaxModules][MaxModuleDomains];
+    int          member_weight [MaxModules][MaxModuleDomains];
+
+    // Port history since the last reset release
+    longint      cycle;
+    longint      restart_cycle;
+    bit          clk_last      [MaxModules];
+    bit          avail_last    [MaxModules];
+    bit          avail_last2   [MaxModules];
+    gate_state_e state_last    [MaxModules];
+    bit          latch         [MaxModules];
+    bit          demand_last   [MaxModules];
+    longint      demand_cycle  [MaxModules];
+    bit          on_req_last   [MaxModules];
+    bit          on_req_last2  [MaxModules];
+    bit          off_req_last  [MaxModules];
+    bit          off_req_last2 [MaxModules];
+    int unsigned run_length    [MaxModules];
+    int unsigned clk_run       [MaxModules];
+    int          open_record   [MaxModules];
+
+    request_record_t records[$];
+    longint          withdrawals[$];
+
+    // Budget history, newest first
+    int          step_history [MaxDomains][WindowLength];
+
+    // Figures
+    int          worst_step_up     [MaxDomains];
+    int          worst_step_down   [MaxDomains];
+    int          worst_window_up   [MaxDomains];
+    int          worst_window_down [MaxDomains];
+    longint      worst_grant_latency;
+    int          worst_grant_module;
+    longint      worst_wake_latency;
+    int          worst_wake_module;
+    int unsigned rises;
+    int unsigned falls;
+    int unsigned bound_checked;
+    int unsigned bound_not_applicable;
+    longint      worst_bound_margin;
+
+    // Failures
+    int unsigned errors;
+    string       first_error;
+
+    function new(input int unsigned      num_modules,
+                 input int unsigned      num_domains,
+                 input int unsigned      num_entries,
+                 input int unsigned      num_progressive,
+                 input floorplan_t       floorplan,
+                 input progressive_map_t progressive_map,
+                 input config_t          cfg);
+      int unsigned module_id;
+      int unsigned k;
+      this.num_modules     = num_modules;
+      this.num_domains     = num_domains;
+      this.num_progressive = num_progressive;
+      this.progressive_map = progressive_map;
+      this.cfg             = cfg;
+
+      for (int unsigned m = 0; m < MaxModules; m++) member_count[m] = 0;
+      for (int unsigned d = 0; d < num_domains; d++) begin
+        for (int unsigned e = 0; e < num_entries; e++) begin
+          if (floorplan[d][e].valid && cfg.domain[d].entry[e].enable) begin
+            module_id = int'(floorplan[d][e].module_id);
+            k = member_count[module_id];
+            member_domain[module_id][k] = d;
+            member_weight[module_id][k] = int'(cfg.domain[d].entry[e].weight);
+            member_count[module_id]++;
+          end
+        end
+      end
+
+      errors              = 0;
+      first_error         = "";
+      cycle               = 0;
+      worst_grant_latency = -1;
+      worst_grant_module  = -1;
+      worst_wake_latency  = -1;
+      worst_wake_module   = -1;
+      rises               = 0;
+      falls               = 0;
+      bound_checked       = 0;
+      bound_not_applicable = 0;
+      worst_bound_margin  = -1000000;
+      for (int unsigned d = 0; d < MaxDomains; d++) begin
+        worst_step_up[d]     = 0;
+        worst_step_down[d]   = 0;
+        worst_window_up[d]   = 0;
+        worst_window_down[d] = 0;
+      end
+      restart();
+    endfunction
+
+    function void fail(input string text);
+      if (errors == 0) first_error = $sformatf("cycle %0d: %s", cycle, text);
+      errors++;
+    endfunction
+
+    function int unsigned settle_of(input int unsigned m);
+      int unsigned settle;
+      settle = int'(cfg.module_cfg[m].settle);
+      return (settle == 0) ? 1 : settle;
+    endfunction
+
+    // ========================================================================
+    // Restart at reset: empty history, every module OFF
+    // ========================================================================
+
+    function void restart();
+      for (int unsigned m = 0; m < MaxModules; m++) begin
+        clk_last[m]      = 1'b0;
+        avail_last[m]    = 1'b0;
+        avail_last2[m]   = 1'b0;
+        state_last[m]    = GateOff;
+        latch[m]         = 1'b0;
+        demand_last[m]   = 1'b0;
+        demand_cycle[m]  = -1;
+        on_req_last[m]   = 1'b0;
+        on_req_last2[m]  = 1'b0;
+        off_req_last[m]  = 1'b0;
+        off_req_last2[m] = 1'b0;
+        run_length[m]    = 0;
+        clk_run[m]       = 0;
+        open_record[m]   = -1;
+      end
+      records.delete();
+      withdrawals.delete();
+      for (int unsigned d = 0; d < MaxDomains; d++) begin
+        for (int unsigned i = 0; i < WindowLength; i++) step_history[d][i] = 0;
+      end
+      restart_cycle = cycle;
+    endfunction
+
+    // ========================================================================
+    // One cycle out of reset: outputs of the cycle and access_i of the cycle
+    // ========================================================================
+
+    function void observe(input longint                                       now,
+                          input logic [MaxModules-1:0]                        access,
+                          input logic [MaxModules-1:0]                        clk_en,
+                          input logic [MaxModules-1:0]                        available,
+                          input logic [MaxProgressive-1:0][MaxSubEntries-1:0] sub_clk_en,
+                          input logic [MaxDomains-1:0][1:0]                   throttle);
+      gate_state_e state;
+      bit          rise;
+      bit          fall;
+      bit          on_req;
+      bit          off_req;
+      bit          demand;
+      int          step [MaxDomains];
+      int          window;
+      int unsigned module_id;
+      bit          expected;
+
+      cycle = now;
+      for (int unsigned d = 0; d < MaxDomains; d++) step[d] = 0;
+
+      for (int unsigned m = 0; m < num_modules; m++) begin
+        rise = clk_en[m] && !clk_last[m];
+        fall = !clk_en[m] && clk_last[m];
+
+        // Gating state from the ports
+        if (!clk_en[m]) begin
+          state = GateOff;
+          if (available[m]) fail($sformatf("available_o[%0d] high while clk_en_o is low", m));
+        end else if (available[m]) begin
+          state = GateOn;
+          if (state_last[m] == GateOff) begin
+            fail($sformatf("available_o[%0d] rose with clk_en_o", m));
+          end else if (state_last[m] == GateWaking && clk_run[m] + 1 != settle_of(m) + 1) begin
+            fail($sformatf("available_o[%0d] rose after %0d cycles of clk_en_o, settle is %0d",
+                           m, clk_run[m], settle_of(m)));
+          end
+        end else if (state_last[m] == GateOff || state_last[m] == GateWaking) begin
+          state = GateWaking;
+          if (clk_run[m] + 1 > settle_of(m)) begin
+            fail($sformatf("available_o[%0d] still low %0d cycles after clk_en_o rose, settle %0d",
+                           m, clk_run[m] + 1, settle_of(m)));
+          end
+        end else begin
+          state = GateParking;
+        end
+        clk_run[m] = clk_en[m] ? clk_run[m] + 1 : 0;
+
+        // Wake latch and request register (request formation from the next state)
+        if (state == GateWaking || state == GateOn) begin
+          latch[m] = 1'b0;
+        end else if (demand_last[m] && !latch[m]) begin
+          latch[m]        = 1'b1;
+          demand_cycle[m] = now - 1;
+        end
+        on_req  = (state == GateOff) && latch[m];
+        off_req = (state == GateParking) && !latch[m];
+
+        // Every edge of clk_en_o answers one request
+        if (rise) begin
+          rises++;
+          if (!(on_req_last[m] && on_req_last2[m])) begin
+            fail($sformatf("clk_en_o[%0d] rose without an ON request registered two cycles before",
+                           m));
+          end
+          close_record(m, 1'b1, now - 1, 1'b1);
+        end
+        if (fall) begin
+          falls++;
+          if (avail_last[m] || avail_last2[m]) begin
+            fail($sformatf("clk_en_o[%0d] fell within two cycles of available_o", m));
+          end
+          if (!off_req_last2[m]) begin
+            fail($sformatf("clk_en_o[%0d] fell without an OFF request registered two cycles before",
+                           m));
+          end
+          close_record(m, 1'b0, now - 1, 1'b1);
+        end
+
+        // A wake in PARKING that returns the module to ON drops its OFF request.
+        if (state_last[m] == GateParking && state == GateOn) begin
+          withdrawals.push_back(now);
+          close_record(m, 1'b0, now, 1'b0);
+        end
+
+        if (on_req && !on_req_last[m]) open(m, 1'b1, now);
+        if (off_req && !off_req_last[m]) open(m, 1'b0, now);
+
+        // Demand of this cycle (deglitch from the raw level)
+        demand = access[m] && (run_length[m] >= int'(cfg.module_cfg[m].deglitch));
+        run_length[m] = access[m] ? ((run_length[m] < 3) ? run_length[m] + 1 : 3) : 0;
+
+        // Exact step of each enabled domain
+        if (rise || fall) begin
+          for (int unsigned k = 0; k < member_count[m]; k++) begin
+            step[member_domain[m][k]] += rise ? member_weight[m][k] : -member_weight[m][k];
+          end
+        end
+
+        state_last[m]    = state;
+        demand_last[m]   = demand;
+        on_req_last2[m]  = on_req_last[m];
+        on_req_last[m]   = on_req;
+        off_req_last2[m] = off_req_last[m];
+        off_req_last[m]  = off_req;
+        avail_last2[m]   = avail_last[m];
+        avail_last[m]    = available[m];
+        clk_last[m]      = clk_en[m];
+      end
+
+      // Budgets: every step and every 8-cycle window
+      for (int unsigned d = 0; d < num_domains; d++) begin
+        for (int i = WindowLength - 1; i > 0; i--) step_history[d][i] = step_history[d][i-1];
+        step_history[d][0] = step[d];
+        window = 0;
+        for (int unsigned i = 0; i < WindowLength; i++) window += step_history[d][i];
+
+        if (step[d] > int'(cfg.domain[d].normal.up)) begin
+          fail($sformatf("domain %0d step %0d above the up budget %0d", d, step[d],
+                         cfg.domain[d].normal.up));
+        end
+        if (-step[d] > int'(cfg.domain[d].normal.down)) begin
+          fail($sformatf("domain %0d step %0d below the down budget -%0d", d, step[d],
+                         cfg.domain[d].normal.down));
+        end
+        if (window > int'(cfg.domain[d].normal.window_up)) begin
+          fail($sformatf("domain %0d window sum %0d above the window up budget %0d", d, window,
+                         cfg.domain[d].normal.window_up));
+        end
+        if (-window > int'(cfg.domain[d].normal.window_down)) begin
+          fail($sformatf("domain %0d window sum %0d below the window down budget -%0d", d, window,
+                         cfg.domain[d].normal.window_down));
+        end
+        if (step[d] > worst_step_up[d]) worst_step_up[d] = step[d];
+        if (step[d] < worst_step_down[d]) worst_step_down[d] = step[d];
+        if (window > worst_window_up[d]) worst_window_up[d] = window;
+        if (window < worst_window_down[d]) worst_window_down[d] = window;
+      end
+
+      // Sub-clock enables follow their module below the sub-entry count
+      for (int unsigned p = 0; p < num_progressive; p++) begin
+        module_id = int'(progressive_map[p].module_id);
+        for (int unsigned s = 0; s < MaxSubEntries; s++) begin
+          expected = (s < int'(progressive_map[p].sub_count)) && (module_id < num_modules) &&
+                     clk_en[module_id];
+          if (sub_clk_en[p][s] !== expected) begin
+            fail($sformatf("sub_clk_en_o[%0d][%0d] is %b, module %0d clk_en_o is %b", p, s,
+                           sub_clk_en[p][s], module_id, clk_en[module_id]));
+          end
+        end
+      end
+
+      // The droop loop is not built.
+      for (int unsigned d = 0; d < num_domains; d++) begin
+        if (throttle[d] !== 2'(ThrottleNone)) begin
+          fail($sformatf("throttle_o[%0d] is %0d without a droop loop", d, throttle[d]));
+        end
+      end
+
+      prune();
+    endfunction
+
+    // ========================================================================
+    // APB4 and interrupt while the configuration unit is not built
+    // ========================================================================
+
+    function void check_apb(input bit   reset_n,
+                            input logic psel,
+                            input logic penable,
+                            input logic pready,
+                            input logic pslverr,
+                            input logic [ApbDataWidth-1:0] prdata,
+                            input logic irq);
+      bit access_phase;
+      access_phase = reset_n && psel && penable;
+      if (pready !== access_phase) begin
+        fail($sformatf("pready_o is %b with rst_ni %b, psel_i %b, penable_i %b", pready, reset_n,
+                       psel, penable));
+      end
+      if (access_phase && pslverr !== 1'b1) fail($sformatf("pslverr_o is %b in an access phase",
+                                                            pslverr));
+      if (access_phase && prdata !== '0) fail($sformatf("prdata_o is %h in an access phase",
+                                                         prdata));
+      if (irq !== 1'b0) fail($sformatf("irq_o is %b", irq));
+    endfunction
+
+    // ========================================================================
+    // Requests and the latency bound
+    // ========================================================================
+
+    function void open(input int unsigned m, input bit on, input longint now);
+      request_record_t record;
+      record.module_id  = m;
+      record.on         = on;
+      record.registered = now;
+      record.demand     = on ? demand_cycle[m] : now;
+      record.finished   = -1;
+      record.done       = 1'b0;
+      record.granted    = 1'b0;
+      records.push_back(record);
+      open_record[m] = records.size() - 1;
+    endfunction
+
+    function void close_record(input int unsigned m, input bit on, input longint when,
+                               input bit granted);
+      int index;
+      index = open_record[m];
+      if (index < 0 || records[index].done || records[index].on != on) begin
+        if (granted) begin
+          fail($sformatf("module %0d granted %s with no open request of that direction", m,
+                         on ? "ON" : "OFF"));
+        end
+        return;
+      end
+      records[index].done     = 1'b1;
+      records[index].granted  = granted;
+      records[index].finished = when;
+      open_record[m] = -1;
+      if (granted) check_bound(index);
+    endfunction
+
+    // Section 7.12: grant <= a + T + 9 + 9 Q. Q counts the requests pending in a + T
+    // that come first in the age order (older, or as old with a smaller module number).
+    function void check_bound(input int index);
+      request_record_t record;
+      request_record_t other;
+      longint          threshold;
+      longint          probe;
+      longint          bound;
+      longint          latency;
+      int unsigned     older;
+      bit              withdrawn;
+
+      record    = records[index];
+      threshold = longint'(cfg.global_cfg.aging_threshold);
+      latency   = record.finished - record.registered;
+      if (latency > worst_grant_latency) begin
+        worst_grant_latency = latency;
+        worst_grant_module  = int'(record.module_id);
+      end
+      if (record.on && record.demand >= 0 && record.finished + 1 - record.demand >
+          worst_wake_latency) begin
+        worst_wake_latency = record.finished + 1 - record.demand;
+        worst_wake_module  = int'(record.module_id);
+      end
+
+      probe = record.registered + threshold;
+      older = 0;
+      foreach (records[i]) begin
+        other = records[i];
+        if (i == index || other.registered > probe) continue;
+        if (other.done && other.finished <= probe) continue;
+        if (other.registered < record.registered ||
+            (other.registered == record.registered && other.module_id < record.module_id)) begin
+          older++;
+        end
+      end
+      bound = probe + 9 + 9 * longint'(older);
+      if (bound - record.finished < worst_bound_margin || worst_bound_margin == -1000000) begin
+        worst_bound_margin = bound - record.finished;
+      end
+      bound_checked++;
+      if (record.finished <= bound) return;
+
+      withdrawn = 1'b0;
+      foreach (withdrawals[i]) begin
+        if (withdrawals[i] >= record.registered && withdrawals[i] <= record.finished) begin
+          withdrawn = 1'b1;
+        end
+      end
+      if (withdrawn) begin
+        bound_not_applicable++;
+        $display("NOTE: module %0d %s request registered in %0d granted in %0d, past the bound %0d; an OFF request was withdrawn in the interval, so the bound does not apply",
+                 record.module_id, record.on ? "ON" : "OFF", record.registered, record.finished,
+                 bound);
+        return;
+      end
+      fail($sformatf("module %0d %s request registered in %0d granted in %0d, bound %0d (Q = %0d)",
+                     record.module_id, record.on ? "ON" : "OFF", record.registered,
+                     record.finished, bound, older));
+    endfunction
+
+    // Keep records that a later bound can still count.
+    function void prune();
+      longint oldest_open;
+      oldest_open = cycle;
+      foreach (records[i]) begin
+        if (!records[i].done && records[i].registered < oldest_open) begin
+          oldest_open = records[i].registered;
+        end
+      end
+      while (records.size() > 0 && records[0].done && records[0].finished < oldest_open - 8) begin
+        void'(records.pop_front());
+        for (int unsigned m = 0; m < num_modules; m++) begin
+          if (open_record[m] >= 0) open_record[m]--;
+        end
+      end
+      while (withdrawals.size() > 0 && withdrawals[0] < oldest_open - 8) begin
+        void'(withdrawals.pop_front());
+      end
+    endfunction
+
+    // ========================================================================
+    // Queries for tests
+    // ========================================================================
+
+    function int unsigned open_on_requests();
+      int unsigned count;
+      count = 0;
+      foreach (records[i]) if (!records[i].done && records[i].on) count++;
+      return count;
+    endfunction
+
+    function int unsigned open_requests();
+      int unsigned count;
+      count = 0;
+      foreach (records[i]) if (!records[i].done) count++;
+      return count;
+    endfunction
+
+    function bit wake_pending(input int unsigned m);
+      return latch[m] || demand_last[m];
+    endfunction
+
+    // Last granted request of a module and direction: registered and grant cycles
+    function bit last_grant(input int unsigned m, input bit on, output longint registered,
+                            output longint granted_cycle);
+      registered    = -1;
+      granted_cycle = -1;
+      for (int i = records.size() - 1; i >= 0; i--) begin
+        if (records[i].module_id == m && records[i].on == on && records[i].done &&
+            records[i].granted) begin
+          registered    = records[i].registered;
+          granted_cycle = records[i].finished;
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    function void report(input string prefix);
+      $display("%s checked requests %0d, bound not applicable %0d, clock rises %0d, falls %0d",
+               prefix, bound_checked, bound_not_applicable, rises, falls);
+      $display("%s domain  step up  step down  window up  window down", prefix);
+      for (int unsigned d = 0; d < num_domains; d++) begin
+        $display("%s %6d  %7d  %9d  %9d  %11d", prefix, d, worst_step_up[d], worst_step_down[d],
+                 worst_window_up[d], worst_window_down[d]);
+      end
+    endfunction
+
+  endclass
+
+endpackage

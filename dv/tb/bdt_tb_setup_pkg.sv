@@ -1,0 +1,147 @@
+// ============================================================================
+// bdt_tb_setup_pkg.sv : bench sizes, floorplans and reset configurations
+// ============================================================================
+
+package bdt_tb_setup_pkg;
+
+  import bdt_pkg::*;
+
+  // ==========================================================================
+  // Bench setups
+  // ==========================================================================
+
+  localparam int unsigned SetupDefault = 0;  // full size, DefaultConfig
+  localparam int unsigned SetupTest    = 1;  // full size, test configuration below
+  localparam int unsigned SetupB2      = 2;  // formal size, shared-module case B2
+
+  // ==========================================================================
+  // Test configuration
+  // ==========================================================================
+
+  // Domain 0 holds three certain modules (22, 36, 37) with every weight at budgets of 10,
+  // and the floating-point units take a one-cycle pulse as a demand.
+  localparam int unsigned TestTightDomain   = 0;
+  localparam int unsigned TestTightBudget   = 10;
+  localparam int unsigned TestFirstNoGlitch = ModFpu0;
+  localparam int unsigned TestLastNoGlitch  = ModFpu0 + 7;
+
+  function automatic config_t test_config();
+    config_t     cfg;
+    int unsigned module_id;
+    cfg = DefaultConfig;
+
+    for (int unsigned m = TestFirstNoGlitch; m <= TestLastNoGlitch; m++) begin
+      cfg.module_cfg[m].deglitch = 2'd0;
+    end
+
+    // Modules 36 and 37 keep only their entry in the tight domain.
+    for (int unsigned d = 0; d < MaxDomains; d++) begin
+      for (int unsigned e = 0; e < MaxEntries; e++) begin
+        module_id = int'(DefaultFloorplan[d][e].module_id);
+        if (DefaultFloorplan[d][e].valid && d != TestTightDomain &&
+            (module_id == ModItlb || module_id == ModL1i0)) begin
+          cfg.domain[d].entry[e].enable = 1'b0;
+        end
+      end
+    end
+
+    for (int unsigned e = 0; e < MaxEntries; e++) begin
+      if (DefaultFloorplan[TestTightDomain][e].valid) begin
+        cfg.domain[TestTightDomain].entry[e].weight = weight_t'(TestTightBudget);
+      end
+    end
+    cfg.domain[TestTightDomain].normal = '{
+      up:          budget_t'(TestTightBudget),
+      down:        budget_t'(TestTightBudget),
+      window_up:   window_budget_t'(TestTightBudget),
+      window_down: window_budget_t'(TestTightBudget)
+    };
+    cfg.domain[TestTightDomain].fallback = cfg.domain[TestTightDomain].normal;
+    return cfg;
+  endfunction
+
+  // ==========================================================================
+  // Case B2: D0 = {R, A1..A5}, D1 = {R, B1..B5}
+  // ==========================================================================
+
+  // R is module 0, A1 to A5 are modules 1 to 5 and B1 to B5 are modules 6 to 10.
+  localparam int unsigned B2Modules  = FormalModules;
+  localparam int unsigned B2Domains  = FormalDomains;
+  localparam int unsigned B2Entries  = FormalEntries;
+  localparam int unsigned B2Weight   = 16;
+
+  function automatic module_map_t b2_module_map();
+    module_map_t map;
+    map = '0;
+    map[0] = in_domains(2, 0, 1);
+    for (int unsigned m = 1; m <= 5; m++) map[m] = in_domains(1, 0);
+    for (int unsigned m = 6; m <= 10; m++) map[m] = in_domains(1, 1);
+    return map;
+  endfunction
+
+  localparam floorplan_t B2Floorplan = build_floorplan(b2_module_map(), B2Modules);
+
+  // Module 0 with no sub-entry: the single row of sub-clock enables stays low.
+  localparam progressive_map_t B2ProgressiveMap = '0;
+
+  function automatic config_t b2_config();
+    config_t     cfg;
+    budget_set_t tight;
+    cfg   = default_config(B2Floorplan, 1'b0);
+    tight = '{
+      up:          budget_t'(B2Weight),
+      down:        budget_t'(B2Weight),
+      window_up:   window_budget_t'(B2Weight),
+      window_down: window_budget_t'(B2Weight)
+    };
+    for (int unsigned d = 0; d < 2; d++) begin
+      cfg.domain[d].normal   = tight;
+      cfg.domain[d].fallback = tight;
+      for (int unsigned e = 0; e < MaxEntries; e++) begin
+        if (B2Floorplan[d][e].valid) cfg.domain[d].entry[e].weight = weight_t'(B2Weight);
+      end
+    end
+    return cfg;
+  endfunction
+
+  // ==========================================================================
+  // Selection by setup
+  // ==========================================================================
+
+  function automatic int unsigned setup_num_modules(input int unsigned setup);
+    return (setup == SetupB2) ? B2Modules : MaxModules;
+  endfunction
+
+  function automatic int unsigned setup_num_domains(input int unsigned setup);
+    return (setup == SetupB2) ? B2Domains : MaxDomains;
+  endfunction
+
+  function automatic int unsigned setup_num_entries(input int unsigned setup);
+    return (setup == SetupB2) ? B2Entries : MaxEntries;
+  endfunction
+
+  function automatic int unsigned setup_num_progressive(input int unsigned setup);
+    return (setup == SetupB2) ? 1 : DefaultNumProgressive;
+  endfunction
+
+  function automatic floorplan_t setup_floorplan(input int unsigned setup);
+    return (setup == SetupB2) ? B2Floorplan : DefaultFloorplan;
+  endfunction
+
+  function automatic progressive_map_t setup_progressive_map(input int unsigned setup);
+    return (setup == SetupB2) ? B2ProgressiveMap : DefaultProgressiveMap;
+  endfunction
+
+  function automatic config_t setup_config(input int unsigned setup);
+    if (setup == SetupB2) return b2_config();
+    if (setup == SetupTest) return test_config();
+    return DefaultConfig;
+  endfunction
+
+  function automatic string setup_name(input int unsigned setup);
+    if (setup == SetupB2) return "b2";
+    if (setup == SetupTest) return "test";
+    return "default";
+  endfunction
+
+endpackage

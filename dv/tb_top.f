@@ -1,0 +1,7 @@
+-f rtl/bdt.f
+dv/model/bdt_adm_model_pkg.sv
+dv/model/bdt_model_pkg.sv
+dv/tb/bdt_tb_setup_pkg.sv
+dv/tb/bdt_tb_core_pkg.sv
+dv/tb/bdt_tb_check_pkg.sv
+dv/tb/bdt_tb_top.sv
