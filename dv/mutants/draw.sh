@@ -6,8 +6,10 @@
 # Usage: dv/mutants/draw.sh FILE... COUNT SEED >> dv/mutants/mutants.tsv
 #
 # Candidates are logic lines (assignments and conditions) outside comments,
-# declarations, assertion macros and `ifndef SYNTHESIS blocks, and each takes
-# the first operator of the fixed list below that applies to it. A line is
+# declarations, assertion macros and `ifndef SYNTHESIS blocks that name at
+# least one signal (a lower-case name longer than two characters, so not only
+# parameters, constants and loop indices). Each takes the first operator of
+# the fixed list below that applies to it. A line is
 # control logic when it is a condition or a select, or assigns a state, valid,
 # enable, request, grant or flag signal that is not a counter, and data logic
 # otherwise. Half of the draw (rounded up) comes from control lines. Lines
@@ -88,6 +90,7 @@ candidates() {
                   "logic|wire|reg|bit|int|integer|genvar|function|endfunction|task|endtask|" \
                   "for|generate|endgenerate|initial|always_ff|always_comb|always_latch|end|" \
                   "begin|default|unique|priority|`|[.])"
+    keyword = "^(if|else|begin|end|return|int|unsigned|signed|assign|unique|priority|case|logic|bit)$"
     control = "(state|valid|_en|en_|enable|busy|grant|accept|hold|freeze|fallback|flag|" \
               "stuck|chatter|idle|demand|avail|wake|req|bypass|urgent|latch|off|hit)"
   }
@@ -149,6 +152,17 @@ candidates() {
       lhs = substr(code, 1, from - 1)
     }
 
+    # Lines of parameters, constants and loop indices only are fixed at elaboration
+    words = code
+    gsub(/\.[A-Za-z_][A-Za-z0-9_]*|[A-Za-z_][A-Za-z0-9_]*'"'"'|[0-9]*'"'"'[sS]?[bodhBODH][0-9a-fA-FxXzZ_]+|\$[a-z_]+/, " ", words)
+    signal = 0
+    while (match(words, /[A-Za-z_][A-Za-z0-9_]*/)) {
+      word = substr(words, RSTART, RLENGTH)
+      words = substr(words, RSTART + RLENGTH)
+      if (word ~ /^[a-z][a-z0-9_]*$/ && length(word) > 2 && word !~ keyword) { signal = 1; break }
+    }
+    if (!signal) next
+
     new = mutate(code, from)
     if (new == "") next
     kind = (condition || code ~ /\?/ || (lhs ~ control && lhs !~ /count/)) ? "control" : "data"
@@ -181,7 +195,7 @@ control=$(awk -F '\t' '$3 == "control"' "$pool" | shuf --random-source=<(seeded_
 data=$(awk -F '\t' '$3 == "data"' "$pool" | shuf --random-source=<(seeded_stream))
 drawn=$( { head -n "$control_count" <<<"$control"; head -n "$((count - control_count))" <<<"$data"
            tail -n +"$((control_count + 1))" <<<"$control"
-           tail -n +"$((count - control_count + 1))" <<<"$data"; } | grep -v '^$' | head -n "$count")
+           tail -n +"$((count - control_count + 1))" <<<"$data"; } | awk -v n="$count" 'NF && ++kept <= n')
 
 if [ "$(grep -c . <<<"$drawn")" -lt "$count" ]; then
   echo "draw.sh: only $(grep -c . <<<"$drawn") candidate lines for $count mutants" >&2
