@@ -11,6 +11,17 @@ from pathlib import Path
 
 PLATFORM = "asap7"
 
+# Path groups of the admission pipeline, by the registers they end on
+GROUPS = [
+    ("S1 scan", "-to [get_cells {*u_queue.accept_o* *u_queue.*_bound_q*}]"),
+    ("window", "-to [get_cells *u_window.*]"),
+    ("S2 grant, heads and request formation",
+     "-to [get_cells {*u_queue.head_* *u_grant.* *u_gate.*}]"),
+    ("aging", "-to [get_cells *u_aging.*]"),
+    ("bypass from hint_i", "-from [get_ports hint_i*]"),
+    ("activity monitor", "-to [get_cells *u_monitor.*]"),
+]
+
 STA_SCRIPT = """\
 foreach lib {{{libs}}} {{ read_liberty $lib }}
 read_verilog {netlist}
@@ -25,7 +36,12 @@ report_tns
 puts "SECTION paths"
 report_checks -path_delay max -group_path_count {count} -endpoint_path_count 1 \\
   -fields {{fanout}} -digits 1
-puts "SECTION end"
+{groups}puts "SECTION end"
+"""
+
+GROUP_SCRIPT = """\
+puts "SECTION group{index}"
+report_checks -path_delay max {options} -group_path_count 1 -endpoint_path_count 1 -digits 1
 """
 
 
@@ -41,7 +57,7 @@ def read_stat(path, design):
     section = text.split(f"=== {design} ===")
     if len(section) < 2:
         fail(f"{path.name} has no statistics section for {design}")
-    cells = re.search(r"^\s*(\d+)\s+[\d.]+\s+cells\s*$", section[-1], re.MULTILINE)
+    cells = re.search(r"^\s*(\d+)\s+[\d.Ee+-]+\s+cells\s*$", section[-1], re.MULTILINE)
     area = re.search(rf"Chip area for (?:top )?module '\\{design}': ([\d.]+)", text)
     sequential = re.search(r"of which used for sequential elements: ([\d.]+)", text)
     if not (cells and area and sequential):
@@ -58,8 +74,10 @@ def run_sta(results, design, libs, count, log_path):
     if not libs:
         fail("no Liberty files were given for the slow corner")
     script = log_path.with_suffix(".tcl")
+    groups = "".join(GROUP_SCRIPT.format(index=index, options=options)
+                     for index, (_, options) in enumerate(GROUPS))
     script.write_text(STA_SCRIPT.format(libs=" ".join(libs), netlist=netlist, design=design,
-                                        sdc=sdc, count=count))
+                                        sdc=sdc, count=count, groups=groups))
     result = subprocess.run(["sta", "-no_init", "-no_splash", "-exit", str(script)],
                             capture_output=True, text=True)
     log_path.write_text(result.stdout + result.stderr)
@@ -75,7 +93,7 @@ def section(text, name):
     return match.group(1)
 
 
-def parse_paths(text):
+def parse_paths(text, allow_empty=False):
     paths = []
     for block in re.split(r"^Startpoint: ", text, flags=re.MULTILINE)[1:]:
         start = block.split("\n", 1)[0].split(" (")[0]
@@ -85,7 +103,7 @@ def parse_paths(text):
         if not (end and slack and arrival):
             fail("a timing path has no endpoint, arrival or slack line")
         paths.append((float(slack.group(1)), float(arrival.group(1)), start, end.group(1)))
-    if not paths:
+    if not paths and not (allow_empty and "No paths found." in text):
         fail("the timing report lists no path")
     return paths
 
@@ -94,7 +112,7 @@ def main():
     parser = argparse.ArgumentParser(description="Print synthesis and slow-corner timing figures.")
     parser.add_argument("--work", required=True, help="WORK_HOME of the flow run")
     parser.add_argument("--libs", required=True, help="Liberty files of the slow corner")
-    parser.add_argument("--paths", type=int, default=40, help="number of endpoints listed")
+    parser.add_argument("--paths", type=int, default=20, help="number of endpoints listed")
     parser.add_argument("--design", default="bdt_top")
     args = parser.parse_args()
     design = args.design
@@ -119,6 +137,14 @@ def main():
     print(f"  worst neg. slack  {float(wns.group(1)):.1f} ps")
     print(f"  worst slack       {float(worst.group(1)):.1f} ps")
     print(f"  total neg. slack  {float(tns.group(1)):.1f} ps")
+    print("  worst setup path of each group")
+    for index, (name, _) in enumerate(GROUPS):
+        group = parse_paths(section(timing, f"group{index}"), allow_empty=True)
+        if group:
+            slack, arrival, start, end = group[0]
+            print(f"  {name:<38} {slack:8.1f} ps  {start} -> {end}")
+        else:
+            print(f"  {name:<38} no timing path")
     print(f"  worst setup paths (one per endpoint, full report: {work / 'sta_wc.log'})")
     print(f"  {'slack':>8}  {'arrival':>8}  startpoint -> endpoint")
     for slack, arrival, start, end in paths:
