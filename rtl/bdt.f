@@ -1,0 +1,12 @@
++incdir+rtl
+rtl/bdt_pkg.sv
+rtl/bdt_activity_monitor.sv
+rtl/bdt_gate_fsm.sv
+rtl/bdt_avail.sv
+rtl/bdt_adm_queue.sv
+rtl/bdt_adm_window.sv
+rtl/bdt_adm_grant.sv
+rtl/bdt_adm_aging.sv
+rtl/bdt_adm_bypass.sv
+rtl/bdt_admission.sv
+rtl/bdt_top.sv
