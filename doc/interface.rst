@@ -441,11 +441,12 @@ In every cycle the next request of each module is formed from its next gating
 state and next wake latch (Section 5.2):
 
 * next state OFF with the wake latch set: ON request;
-* next state PARKING with the wake latch clear: OFF request;
+* current and next state PARKING with the wake latch clear: OFF request;
 * otherwise no request.
 
 Because it uses the next state, a transition that S2 grants in cycle *t* is
-not in ``req(t + 1)``. A request carries only its module and direction.
+not in ``req(t + 1)``. The OFF request waits for the first cycle spent in
+PARKING, so ``available_o`` is already low when it is registered. A request carries only its module and direction.
 
 7.3 Entries, weights and classes
 --------------------------------

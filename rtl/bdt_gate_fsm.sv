@@ -95,11 +95,13 @@ module bdt_gate_fsm
   assign next_idle = (state_d == GateOff) || (state_d == GateParking);
   assign latch_d   = next_idle && (latch_q || wake);
 
+  // The OFF request waits one cycle in PARKING, so available is low for at
+  // least three cycles before the clock stops.
   always_comb begin
     req_d = '0;
     if ((state_d == GateOff) && latch_d) begin
       req_d = '{valid: 1'b1, dir: DirOn};
-    end else if ((state_d == GateParking) && !latch_d) begin
+    end else if ((state_q == GateParking) && (state_d == GateParking) && !latch_d) begin
       req_d = '{valid: 1'b1, dir: DirOff};
     end
   end
@@ -169,7 +171,7 @@ module bdt_gate_fsm
   `BDT_ASSERT(GrantMatchesRequest, grant_i |-> $past(hint_i) || ($past(req_q) == granted))
   `BDT_ASSERT(AvailableNeedsClock, available_o |-> clk_en_o)
   `BDT_ASSERT(AvailableAfterSettle, $rose(available_o) |-> enabled_cycles_q >= settle_load)
-  `BDT_ASSERT(AvailableFallsBeforeClock, available_o |=> clk_en_o ##1 clk_en_o)
+  `BDT_ASSERT(AvailableFallsBeforeClock, available_o |=> clk_en_o ##1 clk_en_o ##1 clk_en_o)
   `BDT_ASSERT(WakingCountsDown, state_q == GateWaking |-> settle_q != '0)
   `BDT_ASSERT(LatchOnlyWhileIdle, latch_q |-> state_q == GateOff || state_q == GateParking)
   `BDT_ASSERT(OnRequestOnlyWhenOff,

@@ -4,6 +4,9 @@
 
 package bdt_pkg;
 
+  // Every build uses only some of the shared constants
+  /* verilator lint_off UNUSEDPARAM */
+
   // ==========================================================================
   // Sizes
   // ==========================================================================
@@ -416,5 +419,7 @@ package bdt_pkg;
 
   // The progressive sequencer is not yet built, so the default steps whole modules.
   localparam config_t DefaultConfig = default_config(DefaultFloorplan, 1'b0);
+
+  /* verilator lint_on UNUSEDPARAM */
 
 endpackage
