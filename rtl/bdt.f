@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/bdt_pkg.sv
 rtl/bdt_activity_monitor.sv
+rtl/bdt_preempt.sv
 rtl/bdt_gate_fsm.sv
 rtl/bdt_avail.sv
 rtl/bdt_adm_queue.sv
