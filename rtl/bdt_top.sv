@@ -12,10 +12,10 @@ module bdt_top
   parameter floorplan_t       FLOORPLAN       = DefaultFloorplan,
   parameter progressive_map_t PROGRESSIVE_MAP = DefaultProgressiveMap,
   parameter config_t          RESET_CONFIG    = DefaultConfig,
-  // The preemptive path, progressive sequencer and droop loop are not built
-  // yet, so these options do not change the behaviour.
-  /* verilator lint_off UNUSEDPARAM */
   parameter bit               PREEMPT_EN      = 1'b1,
+  // The progressive sequencer and droop loop are not built yet, so these
+  // options do not change the behaviour.
+  /* verilator lint_off UNUSEDPARAM */
   parameter bit               PROGRESSIVE_EN  = 1'b1,
   parameter bit               DROOP_EN        = 1'b1
   /* verilator lint_on UNUSEDPARAM */
@@ -26,7 +26,7 @@ module bdt_top
   input  logic                                                  rst_ni,
   /* verilator lint_on SYNCASYNCNET */
   input  logic         [    NUM_MODULES-1:0]                    access_i,
-  // Not used until the preemptive path exists
+  // Ignored in a build without the preemptive path
   /* verilator lint_off UNUSEDSIGNAL */
   input  logic         [    NUM_MODULES-1:0]                    hint_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -75,6 +75,33 @@ module bdt_top
   assign global_cfg = RESET_CONFIG.global_cfg;
 
   // ==========================================================================
+  // Preemptive wake path
+  // ==========================================================================
+
+  logic [NUM_MODULES-1:0] hint;
+
+  // Not used until the configuration and telemetry unit exists
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_MODULES-1:0] hint_flag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  if (PREEMPT_EN) begin : g_preempt
+    bdt_preempt #(
+      .NUM_MODULES(NUM_MODULES)
+    ) u_preempt (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .hint_i      (hint_i),
+      .flag_clear_i('0),
+      .hint_o      (hint),
+      .flag_o      (hint_flag)
+    );
+  end else begin : g_no_preempt
+    assign hint      = '0;
+    assign hint_flag = '0;
+  end
+
+  // ==========================================================================
   // Activity monitors
   // ==========================================================================
 
@@ -92,7 +119,7 @@ module bdt_top
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .access_i       (access_i[m]),
-      .reload_i       (1'b0),
+      .reload_i       (hint[m]),
       .available_i    (available_o[m]),
       .cfg_i          (module_cfg[m]),
       .chatter_limit_i(global_cfg.chatter_limit),
@@ -124,7 +151,7 @@ module bdt_top
     .rst_ni      (rst_ni),
     .module_cfg_i(module_cfg),
     .demand_i    (demand),
-    .hint_i      ('0),
+    .hint_i      (hint),
     .idle_i      (idle),
     .grant_i     (grant),
     .grant_on_i  (grant_on),
@@ -159,7 +186,7 @@ module bdt_top
     .aging_threshold_i(global_cfg.aging_threshold),
     .req_i            (req),
     .module_off_i     (module_off),
-    .bypass_hint_i    ('0),
+    .bypass_hint_i    (hint),
     .freeze_i         ('0),
     .fallback_i       ('0),
     .hold_i           (1'b0),
