@@ -4,4 +4,5 @@ dv/model/bdt_model_pkg.sv
 dv/tb/bdt_tb_setup_pkg.sv
 dv/tb/bdt_tb_core_pkg.sv
 dv/tb/bdt_tb_check_pkg.sv
++incdir+dv/tb
 dv/tb/bdt_tb_top.sv

@@ -17,6 +17,7 @@ package bdt_model_pkg;
     int unsigned      num_domains;
     int unsigned      num_entries;
     int unsigned      num_progressive;
+    bit               preempt_en;
     floorplan_t       floorplan;
     progressive_map_t progressive_map;
     config_t          active_cfg;
@@ -38,11 +39,16 @@ package bdt_model_pkg;
     bit          chatter_flag  [MaxModules];
     bit          stuck_flag    [MaxModules];
 
+    // Preemptive wake path
+    int unsigned hint_run      [MaxModules];
+    bit          hint_flag     [MaxModules];
+
     // Results of the last step
     logic [MaxModules-1:0] grant;
     logic [MaxModules-1:0] grant_on;
     logic [MaxModules-1:0] in_flight;
     logic [MaxModules-1:0] demand;
+    logic [MaxModules-1:0] hint_q;
     logic [MaxModules-1:0] idle;
     int                    step_sum     [MaxDomains];
     longint unsigned       cycle;
@@ -57,11 +63,13 @@ package bdt_model_pkg;
                  input int unsigned      num_progressive,
                  input floorplan_t       floorplan,
                  input progressive_map_t progressive_map,
-                 input config_t          reset_config);
+                 input config_t          reset_config,
+                 input bit               preempt_en);
       this.num_modules     = num_modules;
       this.num_domains     = num_domains;
       this.num_entries     = num_entries;
       this.num_progressive = num_progressive;
+      this.preempt_en      = preempt_en;
       this.floorplan       = floorplan;
       this.progressive_map = progressive_map;
       this.active_cfg      = reset_config;
@@ -88,12 +96,15 @@ package bdt_model_pkg;
         stuck_count[m]   = 0;
         chatter_flag[m]  = 1'b0;
         stuck_flag[m]    = 1'b0;
+        hint_run[m]      = 0;
+        hint_flag[m]     = 1'b0;
       end
       req       = '0;
       grant     = '0;
       grant_on  = '0;
       in_flight = '0;
       demand    = '0;
+      hint_q    = '0;
       idle      = '0;
       for (int unsigned d = 0; d < MaxDomains; d++) step_sum[d] = 0;
       cycle = 0;
@@ -173,7 +184,7 @@ package bdt_model_pkg;
     // One clock cycle with the inputs of the cycle
     // ========================================================================
 
-    // The hint input is ignored because the preemptive path is not built.
+    // Without the preemptive path the hint input is ignored.
     function void step(input logic [MaxModules-1:0] access, input logic [MaxModules-1:0] hint);
       gate_state_e               next_state  [MaxModules];
       int unsigned               next_settle [MaxModules];
@@ -201,8 +212,9 @@ package bdt_model_pkg;
           continue;
         end
 
-        wake      = demand_of(m, access[m]);
-        demand[m] = wake;
+        demand[m] = demand_of(m, access[m]);
+        hint_q[m] = preempt_en && hint[m] && !hint_flag[m];
+        wake      = demand[m] || hint_q[m];
         idle[m]   = idle_of(m);
         off_registered = req[m].valid && (req[m].dir == DirOff);
 
@@ -250,9 +262,11 @@ package bdt_model_pkg;
           next_latch[m] = 1'b1;
         end
 
+        // The OFF request waits one cycle in PARKING, so available is low for three
+        // cycles before the clock stops.
         if (next_state[m] == GateOff && next_latch[m]) begin
           next_req[m] = '{valid: 1'b1, dir: DirOn};
-        end else if (next_state[m] == GateParking && !next_latch[m]) begin
+        end else if (next_state[m] == GateParking && state[m] == GateParking && !next_latch[m]) begin
           next_req[m] = '{valid: 1'b1, dir: DirOff};
         end
       end
@@ -261,13 +275,13 @@ package bdt_model_pkg;
       for (int unsigned m = 0; m < MaxModules; m++) begin
         module_off[m] = (m < num_modules) && (state[m] == GateOff);
       end
-      adm.clock(req, module_off, '0, '0, '0, 1'b0);
+      adm.clock(req, module_off, hint_q, '0, '0, 1'b0);
 
       // Monitor counters and flags
       for (int unsigned m = 0; m < num_modules; m++) begin
         available = (state[m] == GateOn);
 
-        if (access[m]) begin
+        if (access[m] || hint_q[m]) begin
           decay[m] = decay_reload(m);
         end else if (!flagged(m) && decay[m] > 0) begin
           decay[m] = decay[m] - 1;
@@ -301,6 +315,14 @@ package bdt_model_pkg;
           run_length[m] = run_length[m] + 1;
         end
         access_last[m] = access[m];
+
+        // A hint high for more than 256 cycles is masked from the next cycle on.
+        if (!hint[m]) begin
+          hint_run[m] = 0;
+        end else if (hint_run[m] < 257) begin
+          hint_run[m] = hint_run[m] + 1;
+        end
+        if (preempt_en && hint_run[m] >= 257) hint_flag[m] = 1'b1;
       end
 
       // Registers

@@ -33,6 +33,7 @@ package bdt_tb_check_pkg;
     int unsigned      num_modules;
     int unsigned      num_domains;
     int unsigned      num_progressive;
+    bit               preempt_en;
     progressive_map_t progressive_map;
     config_t          cfg;
 
@@ -47,9 +48,14 @@ package bdt_tb_check_pkg;
     bit          clk_last      [MaxModules];
     bit          avail_last    [MaxModules];
     bit          avail_last2   [MaxModules];
+    bit          avail_last3   [MaxModules];
     gate_state_e state_last    [MaxModules];
     bit          latch         [MaxModules];
     bit          demand_last   [MaxModules];
+    bit          bypass_last   [MaxModules];
+    bit          bypass_last2  [MaxModules];
+    int unsigned hint_run      [MaxModules];
+    bit          hint_masked   [MaxModules];
     longint      demand_cycle  [MaxModules];
     bit          on_req_last   [MaxModules];
     bit          on_req_last2  [MaxModules];
@@ -90,12 +96,14 @@ package bdt_tb_check_pkg;
                  input int unsigned      num_progressive,
                  input floorplan_t       floorplan,
                  input progressive_map_t progressive_map,
-                 input config_t          cfg);
+                 input config_t          cfg,
+                 input bit               preempt_en);
       int unsigned module_id;
       int unsigned k;
       this.num_modules     = num_modules;
       this.num_domains     = num_domains;
       this.num_progressive = num_progressive;
+      this.preempt_en      = preempt_en;
       this.progressive_map = progressive_map;
       this.cfg             = cfg;
 
@@ -153,9 +161,14 @@ package bdt_tb_check_pkg;
         clk_last[m]      = 1'b0;
         avail_last[m]    = 1'b0;
         avail_last2[m]   = 1'b0;
+        avail_last3[m]   = 1'b0;
         state_last[m]    = GateOff;
         latch[m]         = 1'b0;
         demand_last[m]   = 1'b0;
+        bypass_last[m]   = 1'b0;
+        bypass_last2[m]  = 1'b0;
+        hint_run[m]      = 0;
+        hint_masked[m]   = 1'b0;
         demand_cycle[m]  = -1;
         on_req_last[m]   = 1'b0;
         on_req_last2[m]  = 1'b0;
@@ -179,6 +192,7 @@ package bdt_tb_check_pkg;
 
     function void observe(input longint                                       now,
                           input logic [MaxModules-1:0]                        access,
+                          input logic [MaxModules-1:0]                        hint,
                           input logic [MaxModules-1:0]                        clk_en,
                           input logic [MaxModules-1:0]                        available,
                           input logic [MaxProgressive-1:0][MaxSubEntries-1:0] sub_clk_en,
@@ -189,6 +203,7 @@ package bdt_tb_check_pkg;
       bit          on_req;
       bit          off_req;
       bit          demand;
+      bit          hinted;
       int          step [MaxDomains];
       int          window;
       int unsigned module_id;
@@ -232,21 +247,22 @@ package bdt_tb_check_pkg;
           demand_cycle[m] = now - 1;
         end
         on_req  = (state == GateOff) && latch[m];
-        off_req = (state == GateParking) && !latch[m];
+        off_req = (state == GateParking) && (state_last[m] == GateParking) && !latch[m];
 
-        // Every edge of clk_en_o answers one request
+        // Every edge of clk_en_o answers one request. A hint on an OFF module can
+        // skip the request register through the idle-domain bypass.
         if (rise) begin
           rises++;
-          if (!(on_req_last[m] && on_req_last2[m])) begin
-            fail($sformatf("clk_en_o[%0d] rose without an ON request registered two cycles before",
+          if (!(on_req_last[m] && (on_req_last2[m] || bypass_last2[m]))) begin
+            fail($sformatf("clk_en_o[%0d] rose without an ON request or a hint two cycles before",
                            m));
           end
           close_record(m, 1'b1, now - 1, 1'b1);
         end
         if (fall) begin
           falls++;
-          if (avail_last[m] || avail_last2[m]) begin
-            fail($sformatf("clk_en_o[%0d] fell within two cycles of available_o", m));
+          if (avail_last[m] || avail_last2[m] || avail_last3[m]) begin
+            fail($sformatf("clk_en_o[%0d] fell less than three cycles after available_o", m));
           end
           if (!off_req_last2[m]) begin
             fail($sformatf("clk_en_o[%0d] fell without an OFF request registered two cycles before",
@@ -256,7 +272,7 @@ package bdt_tb_check_pkg;
         end
 
         // A wake in PARKING that returns the module to ON drops its OFF request.
-        if (state_last[m] == GateParking && state == GateOn) begin
+        if (state_last[m] == GateParking && state == GateOn && open_record[m] >= 0) begin
           withdrawals.push_back(now);
           close_record(m, 1'b0, now, 1'b0);
         end
@@ -264,9 +280,12 @@ package bdt_tb_check_pkg;
         if (on_req && !on_req_last[m]) open(m, 1'b1, now);
         if (off_req && !off_req_last[m]) open(m, 1'b0, now);
 
-        // Demand of this cycle (deglitch from the raw level)
+        // Wake of this cycle: demand after deglitch, or a hint that is not masked
         demand = access[m] && (run_length[m] >= int'(cfg.module_cfg[m].deglitch));
         run_length[m] = access[m] ? ((run_length[m] < 3) ? run_length[m] + 1 : 3) : 0;
+        hinted = preempt_en && hint[m] && !hint_masked[m];
+        hint_run[m] = hint[m] ? ((hint_run[m] < 257) ? hint_run[m] + 1 : 257) : 0;
+        if (preempt_en && hint_run[m] >= 257) hint_masked[m] = 1'b1;
 
         // Exact step of each enabled domain
         if (rise || fall) begin
@@ -276,11 +295,14 @@ package bdt_tb_check_pkg;
         end
 
         state_last[m]    = state;
-        demand_last[m]   = demand;
+        demand_last[m]   = demand || hinted;
+        bypass_last2[m]  = bypass_last[m];
+        bypass_last[m]   = hinted && (state == GateOff) && !on_req && !off_req;
         on_req_last2[m]  = on_req_last[m];
         on_req_last[m]   = on_req;
         off_req_last2[m] = off_req_last[m];
         off_req_last[m]  = off_req;
+        avail_last3[m]   = avail_last2[m];
         avail_last2[m]   = avail_last[m];
         avail_last[m]    = available[m];
         clk_last[m]      = clk_en[m];
@@ -494,10 +516,6 @@ package bdt_tb_check_pkg;
       count = 0;
       foreach (records[i]) if (!records[i].done) count++;
       return count;
-    endfunction
-
-    function bit wake_pending(input int unsigned m);
-      return latch[m] || demand_last[m];
     endfunction
 
     // Last granted request of a module and direction: registered and grant cycles

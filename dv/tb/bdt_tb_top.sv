@@ -118,7 +118,10 @@ module bdt_tb_top
   bit [NumModules-1:0]   force_value;
   bit                    random_side_inputs;
   bit                    apb_random;
+  int unsigned           hint_per_mille;
   int unsigned           apb_phase;
+  bit                    apb_select;
+  bit                    apb_enable;
 
   // Last cycles of the module ports, newest first
   logic [MaxModules-1:0] history_access [HistoryDepth];
@@ -199,7 +202,9 @@ module bdt_tb_top
       return;
     end
     // Hints and sensor samples are ignored by the current design.
-    for (int unsigned m = 0; m < NumModules; m++) hint_i[m] = ($urandom_range(15, 0) == 0);
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      hint_i[m] = (hint_per_mille != 0) && ($urandom_range(999, 0) < hint_per_mille);
+    end
     for (int unsigned d = 0; d < NumDomains; d++) begin
       code               = SensorWidth'($urandom_range(255, 0));
       sensor_code_i[d]   = code;
@@ -210,10 +215,9 @@ module bdt_tb_top
 
   function automatic void drive_apb();
     if (!apb_random) begin
-      if (apb_phase == 0) begin
-        psel_i    = 1'b0;
-        penable_i = 1'b0;
-      end
+      psel_i    = apb_select;
+      penable_i = apb_enable;
+      apb_phase = 0;
       return;
     end
     // Setup phase, access phase, then an idle cycle or the next setup phase
@@ -236,7 +240,11 @@ module bdt_tb_top
     end
   endfunction
 
-  task automatic tick();
+  // The work of one cycle runs in a single process, so that it is generated once
+  // however many tests wait for cycles.
+  event cycle_done;
+
+  function automatic void cycle_work();
     logic [MaxModules-1:0] access;
     logic [MaxModules-1:0] hint;
     logic [MaxModules-1:0] available;
@@ -244,9 +252,11 @@ module bdt_tb_top
     logic [MaxProgressive-1:0][MaxSubEntries-1:0] sub;
     logic [MaxDomains-1:0][1:0] throttle;
 
-    @(negedge clk_i);
     cycle++;
     if (cycle > cycle_limit) fail($sformatf("watchdog at cycle %0d", cycle));
+
+    // APB outputs for the inputs applied since the last falling edge
+    monitor.check_apb(rst_ni, psel_i, penable_i, pready_o, pslverr_o, prdata_o, irq_o);
 
     // Outputs of this cycle against the model
     compare_outputs();
@@ -281,15 +291,12 @@ module bdt_tb_top
     history_clk_en[0] = clk_en;
     history_avail[0]  = available;
 
-    #1;
-    monitor.check_apb(rst_ni, psel_i, penable_i, pready_o, pslverr_o, prdata_o, irq_o);
-
     // The rising edge that ends this cycle
     if (reset_request) begin
       model.reset();
       monitor.restart();
     end else begin
-      monitor.observe(cycle, access, clk_en, available, sub, throttle);
+      monitor.observe(cycle, access, hint, clk_en, available, sub, throttle);
       model.step(access, hint);
       if (trace) begin
         for (int unsigned m = 0; m < NumModules; m++) begin
@@ -302,6 +309,19 @@ module bdt_tb_top
     end
     if (monitor.errors != 0) fail(monitor.first_error);
     if (model.errors != 0) fail($sformatf("model: %s", model.first_error));
+  endfunction
+
+  bit running;
+
+  always @(negedge clk_i) begin
+    if (running) begin
+      cycle_work();
+      ->cycle_done;
+    end
+  end
+
+  task automatic tick();
+    @(cycle_done);
   endtask
 
   task automatic ticks(input int unsigned count);
@@ -355,7 +375,7 @@ module bdt_tb_top
 
   function automatic bit cores_busy();
     for (int unsigned m = 0; m < NumModules; m++) begin
-      if (cores[m].busy() || force_enable[m]) return 1'b1;
+      if (cores[m].busy() || (force_enable[m] && force_value[m])) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -366,6 +386,9 @@ module bdt_tb_top
     longint start;
     bit     settled;
     stop_random_traffic();
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      if (!force_value[m]) free_access(m);
+    end
     start = cycle;
     while (cores_busy()) begin
       if (cycle - start > limit) fail($sformatf("drain: cores still busy after %0d cycles",
@@ -458,747 +481,7 @@ module bdt_tb_top
     end
   endfunction
 
-  // ==========================================================================
-  // Tests
-  // ==========================================================================
-
-  // --------------------------------------------------------------------------
-  // random
-  // --------------------------------------------------------------------------
-
-  task automatic test_random();
-    int unsigned cycles;
-    int unsigned phases;
-    if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
-    cycle_limit = cycles + 30000;
-    random_traffic(10);
-    reset_for(3);
-    phases = cycles / 2500 + 1;
-    for (int unsigned phase = 0; phase < phases; phase++) begin
-      ticks((phase + 1 == phases) ? cycles % 2500 : 2500);
-      if (phase + 1 != phases) random_traffic(10);
-    end
-    drain(20000);
-    $display("  modules left on by a sticky flag: %0d", flagged_on());
-    report_figures();
-  endtask
-
-  // --------------------------------------------------------------------------
-  // reset_mid_traffic
-  // --------------------------------------------------------------------------
-
-  // Probe module 22 is alone in domain 0 once the other modules of that domain are
-  // held low, so its first wake after reset has a fixed timing.
-  task automatic test_reset_mid_traffic();
-    int unsigned probe;
-    int unsigned hold;
-    longint      first;
-    bit          quiet [MaxModules];
-    cycle_limit = 60000;
-    probe = ModBr0;
-    for (int unsigned m = 0; m < NumModules; m++) begin
-      quiet[m] = 1'b0;
-      for (int unsigned e = 0; e < NumEntries; e++) begin
-        if (Floorplan[0][e].valid && int'(Floorplan[0][e].module_id) == m) quiet[m] = 1'b1;
-      end
-    end
-
-    random_traffic(10);
-    reset_for(3);
-    for (int unsigned round = 0; round < 6; round++) begin
-      ticks($urandom_range(1500, 300));
-
-      // Reset under traffic, with an APB access phase held through it
-      reset_request = 1'b1;
-      apb_random    = 1'b0;
-      psel_i        = 1'b1;
-      penable_i     = 1'b1;
-      paddr_i       = '0;
-      pwrite_i      = 1'b0;
-      apb_phase     = 3;
-      hold = $urandom_range(4, 1);
-      for (int unsigned m = 0; m < NumModules; m++) begin
-        if (quiet[m]) begin
-          cores[m].clear();
-          set_access(m, 1'b0);
-        end
-      end
-      ticks(hold);
-      if (pready_o !== 1'b0) fail("pready_o high in reset");
-
-      // First cycle after reset: the probe raises its demand and an APB setup phase starts
-      reset_request = 1'b0;
-      set_access(probe, 1'b1);
-      psel_i    = 1'b1;
-      penable_i = 1'b0;
-      tick();
-      first = cycle;
-      if (pready_o !== 1'b0) fail("pready_o high in a setup phase");
-      penable_i = 1'b1;
-      tick();
-      if (pready_o !== 1'b1 || pslverr_o !== 1'b1 || prdata_o !== '0) begin
-        fail($sformatf("APB access phase in the second cycle after reset: pready %b pslverr %b prdata %h",
-                       pready_o, pslverr_o, prdata_o));
-      end
-      psel_i    = 1'b0;
-      penable_i = 1'b0;
-      apb_phase = 0;
-      apb_random = 1'b1;
-
-      // Demand in cycles first and first + 1, request in first + 2, clock in first + 4
-      while (cycle < first + 4) begin
-        if (clk_en_o[probe]) fail($sformatf("probe clock rose in cycle %0d, expected %0d", cycle,
-                                            first + 4));
-        tick();
-      end
-      if (clk_en_o[probe] !== 1'b1) begin
-        fail($sformatf("probe clock low in cycle %0d, expected to rise there (access from the first cycle after reset)",
-                       cycle));
-      end
-      wait_available(probe, 100);
-      ticks(2);
-      free_access(probe);
-      for (int unsigned m = 0; m < NumModules; m++) begin
-        if (quiet[m]) free_access(m);
-      end
-      random_traffic(10);
-      $display("  reset round %0d: held %0d cycles, first cycle after release %0d", round, hold,
-               first);
-    end
-    ticks(1000);
-    drain(20000);
-    report_figures();
-  endtask
-
-  // --------------------------------------------------------------------------
-  // shared_one_side
-  // --------------------------------------------------------------------------
-
-  // Module 45 lies in domains 0, 1, 4 and 5. Domain 5 is kept busy by its other
-  // modules while domains 0 and 1 stay quiet.
-  task automatic test_shared_one_side();
-    int unsigned shared_module;
-    int unsigned busy_modules [6];
-    longint      registered;
-    longint      granted;
-    int unsigned other_grants;
-    int unsigned waited;
-    int unsigned rounds_waited;
-    logic [MaxModules-1:0] last_clk;
-    cycle_limit = 40000;
-    shared_module = ModIrf0;
-    busy_modules = '{1, 9, 4, 5, 47, 49};
-
-    reset_for(3);
-    ticks(40);
-    rounds_waited = 0;
-    for (int unsigned round = 0; round < 6; round++) begin
-      foreach (busy_modules[i]) cores[busy_modules[i]].set_random(round % 3, 2, 0);
-      foreach (busy_modules[i]) cores[busy_modules[i]].gap_left = 0;
-      ticks(1 + round);
-      cores[shared_module].add_job(4);
-
-      registered   = -1;
-      other_grants = 0;
-      last_clk     = '0;
-      last_clk[NumModules-1:0] = clk_en_o;
-      while (clk_en_o[shared_module] !== 1'b1) begin
-        tick();
-        if (registered < 0 && monitor.open_record[shared_module] >= 0) registered = cycle;
-        if (registered >= 0) begin
-          foreach (busy_modules[i]) begin
-            if (clk_en_o[busy_modules[i]] != last_clk[busy_modules[i]]) other_grants++;
-          end
-        end
-        last_clk[NumModules-1:0] = clk_en_o;
-      end
-      granted = cycle - 1;
-      waited  = granted - registered;
-      $display("  round %0d: module %0d registered %0d, granted %0d (waited %0d), domain 5 changed %0d clocks meanwhile",
-               round, shared_module, registered, granted, waited, other_grants);
-      if (waited > 1) rounds_waited++;
-      if (waited > 1 && other_grants == 0) begin
-        fail($sformatf("round %0d: domain 5 admitted nothing while module %0d waited", round,
-                       shared_module));
-      end
-
-      foreach (busy_modules[i]) cores[busy_modules[i]].random_on = 1'b0;
-      wait_off(shared_module, 400);
-      ticks(60);
-    end
-    figure("rounds_refused", rounds_waited, "of 6");
-    if (rounds_waited == 0) fail("module 45 was never refused in domain 5: the case was not exercised");
-    drain(4000);
-    report_figures();
-  endtask
-
-  // --------------------------------------------------------------------------
-  // on_off_cancel
-  // --------------------------------------------------------------------------
-
-  // Modules 36 and 37 are certain in domain 0 of the test configuration, weight 10
-  // against budgets of 10. Offset is the cycle of the ON request minus the cycle of
-  // the OFF request.
-  task automatic on_off_case(input int offset, input int unsigned on_module,
-                             input int unsigned off_module);
-    longint last_high;
-    longint expiry;
-    longint on_access;
-    longint expected_fall;
-    longint expected_rise;
-    longint fall_cycle;
-    longint rise_cycle;
-
-    hold_until_available(off_module, 10, last_high);
-    expiry = last_high + 16;
-    // The OFF request is registered in expiry + 1, the ON request in its demand + 1.
-    on_access = expiry - 1 + offset;
-    if (on_access <= cycle) fail("on_off_cancel: schedule in the past");
-    while (cycle + 1 < on_access) tick();
-    set_access(on_module, 1'b1);
-
-    fall_cycle = -1;
-    rise_cycle = -1;
-    while (fall_cycle < 0 || rise_cycle < 0) begin
-      tick();
-      if (fall_cycle < 0 && !clk_en_o[off_module]) fall_cycle = cycle;
-      if (rise_cycle < 0 && clk_en_o[on_module]) rise_cycle = cycle;
-      if (available_o[on_module]) set_access(on_module, 1'b0);
-      if (cycle > expiry + 60) fail("on_off_cancel: no grant within 60 cycles");
-    end
-
-    // Both are admitted at once whenever every window holds: an OFF removes what an
-    // ON adds, and no other step is in the window.
-    expected_fall = expiry + 3;
-    expected_rise = expiry + 3 + offset;
-    $display("  offset %0d: OFF of %0d clock fell %0d (expected %0d), ON of %0d clock rose %0d (expected %0d)",
-             offset, off_module, fall_cycle, expected_fall, on_module, rise_cycle, expected_rise);
-    if (fall_cycle != expected_fall || rise_cycle != expected_rise) begin
-      fail($sformatf("on_off_cancel offset %0d: fall %0d rise %0d, expected %0d and %0d", offset,
-                     fall_cycle, rise_cycle, expected_fall, expected_rise));
-    end
-    wait_available(on_module, 50);
-    free_access(on_module);
-    free_access(off_module);
-    ticks(2);
-    wait_off(on_module, 200);
-    ticks(20);
-  endtask
-
-  task automatic test_on_off_cancel();
-    if (SETUP != SetupTest) fail("on_off_cancel needs the test configuration");
-    cycle_limit = 20000;
-    reset_for(3);
-    ticks(30);
-    on_off_case(0, ModItlb, ModL1i0);
-    on_off_case(-3, ModItlb, ModL1i0);
-    on_off_case(3, ModItlb, ModL1i0);
-    on_off_case(0, ModL1i0, ModItlb);
-    on_off_case(1, ModL1i0, ModItlb);
-    drain(2000);
-    report_figures();
-  endtask
-
-  // --------------------------------------------------------------------------
-  // l1_off_then_two_on
-  // --------------------------------------------------------------------------
-
-  // Modules 22, 36 and 37 are certain in domain 0 with weight 10 and budgets of 10.
-  // 22 parks; 36 and 37 ask to wake right after, so no window may hold both ONs.
-  task automatic l1_case(input int first_offset, input int second_offset);
-    longint last_high;
-    longint expiry;
-    longint first_rise;
-    longint second_rise;
-    longint fall_cycle;
-    int unsigned first_module;
-    int unsigned second_module;
-    first_module  = ModItlb;
-    second_module = ModL1i0;
-
-    hold_until_available(ModBr0, 10, last_high);
-    expiry = last_high + 16;
-    // ON requests registered in expiry + 1 + offset, the OFF in expiry + 1
-    while (cycle + 1 < expiry - 1 + first_offset || cycle + 1 < expiry - 1 + second_offset) begin
-      tick();
-      if (cycle + 1 == expiry - 1 + first_offset) set_access(first_module, 1'b1);
-      if (cycle + 1 == expiry - 1 + second_offset) set_access(second_module, 1'b1);
-    end
-    fall_cycle  = -1;
-    first_rise  = -1;
-    second_rise = -1;
-    while (fall_cycle < 0 || first_rise < 0 || second_rise < 0) begin
-      tick();
-      if (fall_cycle < 0 && !clk_en_o[ModBr0]) fall_cycle = cycle;
-      if (first_rise < 0 && clk_en_o[first_module]) first_rise = cycle;
-      if (second_rise < 0 && clk_en_o[second_module]) second_rise = cycle;
-      if (available_o[first_module]) set_access(first_module, 1'b0);
-      if (available_o[second_module]) set_access(second_module, 1'b0);
-      if (cycle > expiry + 100) fail("l1: no grant within 100 cycles");
-    end
-    $display("  ON offsets %0d and %0d: OFF of 22 at %0d, ON of 36 at %0d, ON of 37 at %0d (cycles of clk_en_o)",
-             first_offset, second_offset, fall_cycle, first_rise, second_rise);
-    if (first_rise - second_rise < longint'(WindowLength) &&
-        second_rise - first_rise < longint'(WindowLength)) begin
-      fail($sformatf("l1: the ONs of 36 and 37 fall in one window (%0d and %0d)", first_rise,
-                     second_rise));
-    end
-    free_access(first_module);
-    free_access(second_module);
-    free_access(ModBr0);
-    wait_off(first_module, 300);
-    wait_off(second_module, 300);
-    ticks(20);
-  endtask
-
-  task automatic test_l1_off_then_two_on();
-    if (SETUP != SetupTest) fail("l1_off_then_two_on needs the test configuration");
-    cycle_limit = 20000;
-    reset_for(3);
-    ticks(30);
-    l1_case(1, 2);
-    l1_case(0, 1);
-    l1_case(1, 1);
-    l1_case(2, 3);
-    l1_case(0, 0);
-    drain(2000);
-    report_figures();
-  endtask
-
-  // --------------------------------------------------------------------------
-  // wake_all_64
-  // --------------------------------------------------------------------------
-
-  task automatic test_wake_all();
-    longint start;
-    longint rise  [MaxModules];
-    longint last_rise;
-    int     last_module;
-    int unsigned woken;
-    cycle_limit = 20000;
-    reset_for(3);
-    ticks(200);
-
-    for (int unsigned m = 0; m < NumModules; m++) begin
-      cores[m].add_job(4);
-      rise[m] = -1;
-    end
-    tick();
-    start = cycle;  // access rises here, demand in start + 1
-    woken = 0;
-    while (woken < NumModules) begin
-      tick();
-      for (int unsigned m = 0; m < NumModules; m++) begin
-        if (rise[m] < 0 && clk_en_o[m]) begin
-          rise[m] = cycle;
-          woken++;
-        end
-      end
-      if (cycle - start > 2000) fail($sformatf("only %0d of %0d modules woke", woken,
-                                               NumModules));
-    end
-    last_rise   = -1;
-    last_module = -1;
-    for (int unsigned m = 0; m < NumModules; m++) begin
-      if (rise[m] > last_rise) begin
-        last_rise   = rise[m];
-        last_module = m;
-      end
-    end
-    $display("  every module woke; last clock enable was module %0d in cycle %0d", last_module,
-             last_rise);
-    figure("last_wake_latency", last_rise - (start + 1), "cycles from demand to clk_en_o");
-    figure("last_wake_module", last_module, "");
-    drain(4000);
-    report_figures();
-  endtask
-
-  // --------------------------------------------------------------------------
-  // o3_parking_race
-  // --------------------------------------------------------------------------
-
-  // Demand first holds in expiry + offset, with expiry the cycle idle first holds.
-  task automatic o3_case(input int unsigned m, input int offset);
-    longint last_high;
-    longint expiry;
-    longint demand_cycle;
-    longint raise_cycle;
-    longint fall_cycle;
-    longint rise_cycle;
-    longint expected_fall;
-    longint expected_rise;
-    bit     parked;
-    int unsigned deglitch;
-    deglitch = int'(ResetConfig.module_cfg[m].deglitch);
-
-    hold_until_available(m, 10, last_high);
-    expiry       = last_high + 16;
-    demand_cycle = expiry + offset;
-    raise_cycle  = demand_cycle - deglitch;
-    while (cycle + 1 < raise_cycle) tick();
-    set_access(m, 1'b1);
-
-    fall_cycle = -1;
-    rise_cycle = -1;
-    parked     = 1'b0;
-    while (cycle < expiry + offset + 40) begin
-      tick();
-      if (cycle == expiry && available_o[m] !== 1'b1) fail("o3: module parked before expiry");
-      if (cycle == expiry + 1 && !available_o[m]) parked = 1'b1;
-      if (fall_cycle < 0 && !clk_en_o[m]) fall_cycle = cycle;
-      if (fall_cycle >= 0 && rise_cycle < 0 && clk_en_o[m]) rise_cycle = cycle;
-      if (available_o[m] && cycle > expiry + 1) set_access(m, 1'b0);
-    end
-
-    // Idle domain: the OFF is accepted in expiry + 1 and granted in expiry + 2. A
-    // demand before the clock falls is latched and asks for ON in expiry + 3.
-    if (offset <= 0) begin
-      expected_fall = -1;
-      expected_rise = -1;
-    end else begin
-      expected_fall = expiry + 3;
-      expected_rise = (offset <= 2) ? expiry + 5 : expiry + offset + 3;
-    end
-    $display("  module %0d demand at expiry %s%0d: parked %b, clock fell %0d (expected %0d), rose %0d (expected %0d)",
-             m, (offset < 0) ? "-" : "+", (offset < 0) ? -offset : offset, parked, fall_cycle, expected_fall, rise_cycle, expected_rise);
-    if (offset > 0 && !parked) fail("o3: module did not park at idle expiry");
-    if (offset <= 0 && parked) fail("o3: a demand at or before idle expiry did not keep the module on");
-    if (offset > 0 && (fall_cycle != expected_fall || rise_cycle != expected_rise)) begin
-      fail($sformatf("o3 offset %0d: clock fell %0d rose %0d, expected %0d and %0d", offset,
-                     fall_cycle, rise_cycle, expected_fall, expected_rise));
-    end
-    wait_available(m, 100);
-    free_access(m);
-    wait_off(m, 300);
-    ticks(10);
-  endtask
-
-  task automatic test_o3_parking_race();
-    int unsigned modules [2];
-    cycle_limit = 30000;
-    if (SETUP != SetupTest) fail("o3_parking_race needs the test configuration");
-    modules = '{ModFpu0, ModAlu0};
-    reset_for(3);
-    ticks(30);
-    foreach (modules[i]) begin
-      for (int offset = -1; offset <= 6; offset++) o3_case(modules[i], offset);
-    end
-    drain(2000);
-    report_figures();
-  endtask
-
-  // --------------------------------------------------------------------------
-  // o4_back_to_back
-  // --------------------------------------------------------------------------
-
-  // Domain 4 under DefaultConfig: up 16, window 32.
-  task automatic test_o4_back_to_back();
-    int unsigned wave [5];
-    longint      start;
-    longint      rise [5];
-    longint      fall [5];
-    longint      last_high;
-    longint      expiry;
-    cycle_limit = 30000;
-    wave = '{0, 8, 4, 7, 12};
-    reset_for(3);
-    ticks(30);
-
-    // ON requests in five consecutive cycles: 6 + 8 + 6 + 6 + 5 fits one window.
-    tick();
-    start = cycle;
-    for (int unsigned i = 0; i < 5; i++) begin
-      set_access(wave[i], 1'b1);
-      rise[i] = -1;
-      fall[i] = -1;
-      tick();
-    end
-    while (cycle < start + 30) begin
-      for (int unsigned i = 0; i < 5; i++) begin
-        if (rise[i] < 0 && clk_en_o[wave[i]]) rise[i] = cycle;
-      end
-      tick();
-    end
-    for (int unsigned i = 0; i < 5; i++) begin
-      $display("  module %0d: access from %0d, clock rose %0d (expected %0d)", wave[i],
-               start + i, rise[i], start + i + 4);
-      if (rise[i] != start + i + 4) fail($sformatf("o4: module %0d rose in %0d, expected %0d",
-                                                    wave[i], rise[i], start + i + 4));
-    end
-
-    // OFF requests in five consecutive cycles: -31 fits one window.
-    for (int unsigned i = 0; i < 5; i++) begin
-      set_access(wave[i], 1'b0);
-      if (i == 0) start = cycle;
-      tick();
-    end
-    while (cycle < start + 40) begin
-      for (int unsigned i = 0; i < 5; i++) begin
-        if (fall[i] < 0 && !clk_en_o[wave[i]]) fall[i] = cycle;
-      end
-      tick();
-    end
-    for (int unsigned i = 0; i < 5; i++) begin
-      $display("  module %0d: last access %0d, clock fell %0d (expected %0d)", wave[i],
-               start + i - 1, fall[i], start + i - 1 + 16 + 3);
-      if (fall[i] != start + i - 1 + 19) fail($sformatf("o4: module %0d fell in %0d, expected %0d",
-                                                         wave[i], fall[i], start + i + 18));
-    end
-    for (int unsigned i = 0; i < 5; i++) free_access(wave[i]);
-    ticks(20);
-
-    // A certain OFF, then ON requests right behind it that fit only once its
-    // credit is spent: 8 falls, 0 and 37 rise a cycle later, 41 after them.
-    hold_until_available(8, 10, last_high);
-    expiry = last_high + 16;
-    while (cycle + 1 < expiry) tick();
-    set_access(0, 1'b1);
-    set_access(37, 1'b1);
-    set_access(41, 1'b1);
-    for (int unsigned i = 0; i < 4; i++) begin
-      rise[i] = -1;
-    end
-    fall[0] = -1;
-    while (cycle < expiry + 30) begin
-      tick();
-      if (fall[0] < 0 && !clk_en_o[8]) fall[0] = cycle;
-      if (rise[0] < 0 && clk_en_o[0]) rise[0] = cycle;
-      if (rise[1] < 0 && clk_en_o[37]) rise[1] = cycle;
-      if (rise[2] < 0 && clk_en_o[41]) rise[2] = cycle;
-    end
-    $display("  certain OFF of 8 fell %0d (expected %0d); 0 rose %0d, 37 rose %0d (expected %0d); 41 rose %0d (expected %0d)",
-             fall[0], expiry + 3, rise[0], rise[1], expiry + 4, rise[2], expiry + 5);
-    if (fall[0] != expiry + 3 || rise[0] != expiry + 4 || rise[1] != expiry + 4 ||
-        rise[2] != expiry + 5) begin
-      fail("o4: OFF followed by ONs in domain 4 admitted at other cycles than Section 7 gives");
-    end
-    free_access(0);
-    free_access(37);
-    free_access(41);
-    ticks(40);
-
-    // Continuous back-to-back traffic in domain 4
-    foreach (wave[i]) cores[wave[i]].set_random(2, 1, 0);
-    cores[36].set_random(3, 1, 0);
-    cores[41].set_random(1, 2, 0);
-    cores[48].set_random(0, 1, 0);
-    ticks(2000);
-    drain(3000);
-    report_figures();
-  endtask
-
-  // --------------------------------------------------------------------------
-  // sub_clk_follow
-  // --------------------------------------------------------------------------
-
-  task automatic test_sub_clk_follow();
-    bit          seen_high [MaxProgressive];
-    bit          seen_low  [MaxProgressive];
-    int unsigned module_id;
-    cycle_limit = 20000;
-    reset_for(3);
-    for (int unsigned p = 0; p < NumProgressive; p++) begin
-      seen_high[p] = 1'b0;
-      seen_low[p]  = 1'b0;
-    end
-    random_traffic(0);
-    for (int unsigned p = 0; p < NumProgressive; p++) begin
-      cores[int'(ProgressiveMap[p].module_id)].set_random(30, 6, 0);
-    end
-    for (int unsigned i = 0; i < 4000; i++) begin
-      tick();
-      for (int unsigned p = 0; p < NumProgressive; p++) begin
-        module_id = int'(ProgressiveMap[p].module_id);
-        if (clk_en_o[module_id] && sub_clk_en_o[p][0]) seen_high[p] = 1'b1;
-        if (!clk_en_o[module_id] && !sub_clk_en_o[p][0]) seen_low[p] = 1'b1;
-      end
-    end
-    for (int unsigned p = 0; p < NumProgressive; p++) begin
-      $display("  row %0d (module %0d, %0d sub-entries): seen on %b, seen off %b", p,
-               ProgressiveMap[p].module_id, ProgressiveMap[p].sub_count, seen_high[p],
-               seen_low[p]);
-      if (!seen_high[p] || !seen_low[p]) fail($sformatf("row %0d never toggled", p));
-    end
-    drain(4000);
-    report_figures();
-  endtask
-
-  // --------------------------------------------------------------------------
-  // demand_level
-  // --------------------------------------------------------------------------
-
-  task automatic pulse(input int unsigned m);
-    set_access(m, 1'b1);
-    tick();
-    set_access(m, 1'b0);
-    tick();
-  endtask
-
-  // Check that a module with no demand stays available (flagged) or gates off.
-  task automatic expect_stays_on(input int unsigned m, input bit stays, input string what);
-    longint start;
-    bit     went_off;
-    start = cycle;
-    went_off = 1'b0;
-    while (cycle < start + 300) begin
-      tick();
-      if (!clk_en_o[m]) went_off = 1'b1;
-    end
-    $display("  %s: module %0d %s", what, m, went_off ? "gated off" : "stayed on");
-    if (stays && went_off) fail($sformatf("%s: module %0d gated off", what, m));
-    if (!stays && !went_off) fail($sformatf("%s: module %0d never gated off", what, m));
-  endtask
-
-  task automatic test_demand_level();
-    longint start;
-    longint last_high;
-    longint rise_cycle;
-    int unsigned level_module;
-    int unsigned pulse_module;
-    int unsigned glitch_module;
-    int unsigned chatter_module;
-    int unsigned calm_module;
-    int unsigned stuck_module;
-    int unsigned held_module;
-    if (SETUP != SetupTest) fail("demand_level needs the test configuration");
-    cycle_limit = 30000;
-    level_module   = 1;           // deglitch 1, domain 5
-    pulse_module   = ModFpu0 + 1; // deglitch 0, domain 9
-    glitch_module  = 2;           // deglitch 1, domain 6
-    chatter_module = 3;           // deglitch 1, domain 7
-    calm_module    = 11;          // deglitch 1, domain 7
-    stuck_module   = 9;           // deglitch 1, domain 5
-    held_module    = 10;          // deglitch 1, domain 6
-    reset_for(3);
-    ticks(30);
-
-    // A level held from OFF until available: demand a cycle after it rises
-    set_access(level_module, 1'b1);
-    tick();
-    start = cycle;
-    while (!clk_en_o[level_module]) begin
-      tick();
-      if (cycle > start + 50) fail("level demand never woke the module");
-    end
-    rise_cycle = cycle;
-    wait_available(level_module, 50);
-    $display("  level on module %0d from %0d: clock %0d (expected %0d), available %0d", level_module,
-             start, rise_cycle, start + 4, cycle);
-    if (rise_cycle != start + 4) fail("level demand: clock did not rise four cycles after access");
-    ticks(3);
-    set_access(level_module, 1'b0);
-    wait_off(level_module, 100);
-
-    // One-cycle pulses: deglitch 0 wakes, deglitch 1 does not
-    pulse(pulse_module);
-    start = cycle - 1;
-    while (!clk_en_o[pulse_module]) begin
-      tick();
-      if (cycle > start + 50) fail("a one-cycle pulse with deglitch 0 did not wake the module");
-    end
-    $display("  pulse on module %0d (deglitch 0) in %0d: clock %0d (expected %0d)", pulse_module,
-             start, cycle, start + 3);
-    if (cycle != start + 3) fail("pulse with deglitch 0: clock did not rise three cycles later");
-    pulse(glitch_module);
-    for (int unsigned i = 0; i < 100; i++) begin
-      tick();
-      if (clk_en_o[glitch_module]) fail("a one-cycle pulse with deglitch 1 woke the module");
-    end
-    $display("  pulse on module %0d (deglitch 1): no wake in 100 cycles", glitch_module);
-    wait_off(pulse_module, 200);
-
-    // Chatter: four withdrawn demands flag the module, three do not
-    for (int unsigned i = 0; i < 4; i++) begin
-      pulse(chatter_module);
-      ticks(2);
-    end
-    for (int unsigned i = 0; i < 3; i++) begin
-      pulse(calm_module);
-      ticks(2);
-    end
-    if (clk_en_o[chatter_module] || clk_en_o[calm_module]) fail("chatter pulses woke a module");
-    hold_until_available(chatter_module, 3, last_high);
-    expect_stays_on(chatter_module, 1'b1, "chatter limit reached");
-    hold_until_available(calm_module, 3, last_high);
-    expect_stays_on(calm_module, 1'b0, "one withdrawal below the chatter limit");
-
-    // Stuck: 4095 cycles high flag the module, 4094 do not
-    set_access(stuck_module, 1'b1);
-    set_access(held_module, 1'b1);
-    tick();
-    start = cycle;
-    while (cycle < start + 4095) begin
-      if (cycle == start + 4093) set_access(held_module, 1'b0);
-      tick();
-    end
-    set_access(stuck_module, 1'b0);
-    expect_stays_on(stuck_module, 1'b1, "stuck limit reached");
-    if (clk_en_o[held_module]) fail("a demand held one cycle short of the stuck limit kept the module on");
-    $display("  held 4094 cycles: module %0d gated off", held_module);
-
-    for (int unsigned m = 0; m < NumModules; m++) free_access(m);
-    drain(4000);
-    report_figures();
-  endtask
-
-  // --------------------------------------------------------------------------
-  // b2_shared_latency
-  // --------------------------------------------------------------------------
-
-  task automatic test_b2_shared_latency();
-    longint start;
-    longint registered;
-    longint rise [MaxModules];
-    longint grant_cycle;
-    longint last_grant;
-    longint worst_latency;
-    int     last_module;
-    int unsigned woken;
-    if (SETUP != SetupB2) fail("b2_shared_latency needs the B2 bench");
-    cycle_limit = 10000;
-    reset_for(3);
-    ticks(40);
-
-    for (int unsigned m = 0; m < NumModules; m++) begin
-      cores[m].add_job(2);
-      rise[m] = -1;
-    end
-    tick();
-    start      = cycle;
-    registered = start + 2;  // demand in start + 1, request registered a cycle later
-    woken = 0;
-    while (woken < NumModules) begin
-      tick();
-      for (int unsigned m = 0; m < NumModules; m++) begin
-        if (rise[m] < 0 && clk_en_o[m]) begin
-          rise[m] = cycle;
-          woken++;
-        end
-      end
-      if (cycle - start > 1000) fail($sformatf("only %0d of %0d modules granted", woken,
-                                               NumModules));
-    end
-
-    last_grant    = -1;
-    last_module   = -1;
-    worst_latency = -1;
-    for (int unsigned m = 0; m < NumModules; m++) begin
-      grant_cycle = rise[m] - 1;
-      $display("  module %0d: request %0d, grant %0d, %0d cycles", m, registered, grant_cycle,
-               grant_cycle - registered);
-      if (grant_cycle > last_grant) begin
-        last_grant  = grant_cycle;
-        last_module = m;
-      end
-    end
-    worst_latency = last_grant - registered;
-    figure("b2_last_grant_latency", worst_latency, "cycles from request to grant");
-    figure("b2_last_module", last_module, "");
-    $display("  last grant %0d cycles after the request: the 48-cycle target is %s", worst_latency,
-             (worst_latency <= TargetLatency) ? "met" : "MISSED");
-    drain(2000);
-    report_figures();
-  endtask
+  `include "bdt_tb_tests.svh"
 
   // ==========================================================================
   // Main
@@ -1224,6 +507,8 @@ module bdt_tb_top
     random_side_inputs = 1'b0;
     apb_random         = 1'b0;
     apb_phase          = 0;
+    apb_select         = 1'b0;
+    apb_enable         = 1'b0;
     cycle              = 0;
     cycle_limit        = 10000;
     for (int i = 0; i < HistoryDepth; i++) begin
@@ -1235,14 +520,16 @@ module bdt_tb_top
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     trace = $test$plusargs("trace");
+    hint_per_mille = 0;
     void'($urandom(seed));
 
     model   = new(NumModules, NumDomains, NumEntries, NumProgressive, Floorplan, ProgressiveMap,
-                  ResetConfig);
+                  ResetConfig, PREEMPT_EN);
     monitor = new(NumModules, NumDomains, NumEntries, NumProgressive, Floorplan, ProgressiveMap,
-                  ResetConfig);
+                  ResetConfig, PREEMPT_EN);
     for (int unsigned m = 0; m < NumModules; m++) cores[m] = new(m);
 
+    running = 1'b1;
     $display("bench setup %s, PREEMPT_EN %0d PROGRESSIVE_EN %0d DROOP_EN %0d, test %s, seed %0d",
              setup_name(SETUP), PREEMPT_EN, PROGRESSIVE_EN, DROOP_EN, test_name, seed);
 
