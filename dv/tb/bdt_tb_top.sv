@@ -113,6 +113,7 @@ module bdt_tb_top
   bit          trace;
 
   // Inputs of the next tick
+  bit                    running;
   bit                    reset_request;
   bit [NumModules-1:0]   force_enable;
   bit [NumModules-1:0]   force_value;
@@ -310,8 +311,6 @@ module bdt_tb_top
     if (monitor.errors != 0) fail(monitor.first_error);
     if (model.errors != 0) fail($sformatf("model: %s", model.first_error));
   endfunction
-
-  bit running;
 
   always @(negedge clk_i) begin
     if (running) begin
@@ -529,6 +528,9 @@ module bdt_tb_top
                   ResetConfig, PREEMPT_EN);
     for (int unsigned m = 0; m < NumModules; m++) cores[m] = new(m);
 
+    // The clock may start with a falling edge at time 0, before any rising edge
+    // has applied the reset, so cycles are counted from the first rising edge.
+    @(posedge clk_i);
     running = 1'b1;
     $display("bench setup %s, PREEMPT_EN %0d PROGRESSIVE_EN %0d DROOP_EN %0d, test %s, seed %0d",
              setup_name(SETUP), PREEMPT_EN, PROGRESSIVE_EN, DROOP_EN, test_name, seed);
