@@ -1,0 +1,538 @@
+// ============================================================================
+// bdt_adm_model_pkg.sv : cycle model of the admission engine
+// ============================================================================
+
+package bdt_adm_model_pkg;
+
+  import bdt_pkg::*;
+
+  localparam int unsigned HistoryDepth = 6;
+  localparam int unsigned AgeLimit     = 255;
+
+  // One entry visited by an S1 scan
+  typedef struct {
+    int unsigned position;
+    int unsigned entry;
+    bit          shared;
+  } visit_t;
+
+  class bdt_adm_model;
+
+    // ========================================================================
+    // Build-time view and active configuration
+    // ========================================================================
+
+    local int unsigned       num_modules;
+    local int unsigned       num_domains;
+    local int unsigned       num_entries;
+    local floorplan_t        floorplan;
+    // Entry of module m in domain d, or -1 where the floorplan has none
+    local int                entry_of        [MaxModules][MaxDomains];
+
+    local domain_cfg_array_t cfg;
+    local age_t              aging_threshold;
+
+    // ========================================================================
+    // Registered state
+    // ========================================================================
+
+    local bit                accept_q        [MaxDomains][MaxEntries];
+    local dir_e              accept_dir_q    [MaxDomains][MaxEntries];
+    local int                bound_up_q      [MaxDomains];
+    local int                bound_low_q     [MaxDomains];
+    // history_q[d][0] is h(t-1)
+    local int                history_q       [MaxDomains][HistoryDepth];
+    local int unsigned       certain_head_q  [MaxDomains];
+    local int unsigned       shared_head_q   [MaxDomains];
+    local bit                freeze_q        [MaxDomains];
+    local bit                fallback_q      [MaxDomains];
+    local bit                charged_fallback_q[MaxDomains];
+    local bit                fit_q           [MaxDomains][MaxEntries];
+    local bit                urgent_q        [MaxModules];
+    local request_t          last_req_q      [MaxModules];
+    local int unsigned       last_age_q      [MaxModules];
+
+    // Results of the last clock(), kept for checkers
+    local int unsigned       denied_q        [MaxDomains];
+
+    // ========================================================================
+    // Construction and control
+    // ========================================================================
+
+    function new(int unsigned num_modules, int unsigned num_domains, int unsigned num_entries,
+                 floorplan_t floorplan);
+      this.num_modules = num_modules;
+      this.num_domains = num_domains;
+      this.num_entries = num_entries;
+      this.floorplan   = floorplan;
+      for (int m = 0; m < MaxModules; m++) begin
+        for (int d = 0; d < MaxDomains; d++) entry_of[m][d] = -1;
+      end
+      for (int d = 0; d < int'(num_domains); d++) begin
+        for (int e = 0; e < int'(num_entries); e++) begin
+          if (floorplan[d][e].valid && int'(floorplan[d][e].module_id) < int'(num_modules)) begin
+            entry_of[floorplan[d][e].module_id][d] = e;
+          end
+        end
+      end
+      cfg             = '0;
+      aging_threshold = '0;
+      reset();
+    endfunction
+
+    function void reset();
+      for (int d = 0; d < MaxDomains; d++) begin
+        for (int e = 0; e < MaxEntries; e++) begin
+          accept_q[d][e]     = 1'b0;
+          accept_dir_q[d][e] = DirOff;
+          fit_q[d][e]        = 1'b0;
+        end
+        for (int i = 0; i < HistoryDepth; i++) history_q[d][i] = 0;
+        bound_up_q[d]         = 0;
+        bound_low_q[d]        = 0;
+        certain_head_q[d]     = 0;
+        shared_head_q[d]      = 0;
+        freeze_q[d]           = 1'b0;
+        fallback_q[d]         = 1'b0;
+        charged_fallback_q[d] = 1'b0;
+        denied_q[d]           = 0;
+      end
+      for (int m = 0; m < MaxModules; m++) begin
+        urgent_q[m]   = 1'b0;
+        last_req_q[m] = '0;
+        last_age_q[m] = 0;
+      end
+    endfunction
+
+    function void set_config(domain_cfg_array_t cfg, age_t aging_threshold);
+      this.cfg             = cfg;
+      this.aging_threshold = aging_threshold;
+    endfunction
+
+    // ========================================================================
+    // Floorplan and configuration queries
+    // ========================================================================
+
+    local function bit is_candidate(int d, int e);
+      if (d >= int'(num_domains) || e < 0 || e >= int'(num_entries)) return 1'b0;
+      if (!floorplan[d][e].valid) return 1'b0;
+      if (int'(floorplan[d][e].module_id) >= int'(num_modules)) return 1'b0;
+      return cfg[d].entry[e].enable;
+    endfunction
+
+    local function int module_at(int d, int e);
+      return int'(floorplan[d][e].module_id);
+    endfunction
+
+    local function int weight_at(int d, int e);
+      return int'(cfg[d].entry[e].weight);
+    endfunction
+
+    local function bit enabled_in(int m, int d);
+      if (entry_of[m][d] < 0) return 1'b0;
+      return is_candidate(d, entry_of[m][d]);
+    endfunction
+
+    local function int enabled_count(int m);
+      int count = 0;
+      for (int d = 0; d < int'(num_domains); d++) if (enabled_in(m, d)) count++;
+      return count;
+    endfunction
+
+    local function budget_set_t budgets(int d);
+      return fallback_q[d] ? cfg[d].fallback : cfg[d].normal;
+    endfunction
+
+    local function int urgent_module_in(int d);
+      for (int m = 0; m < int'(num_modules); m++) begin
+        if (urgent_q[m] && enabled_in(m, d)) return m;
+      end
+      return -1;
+    endfunction
+
+    local function bit accepted_any(int d);
+      for (int e = 0; e < int'(num_entries); e++) if (accept_q[d][e]) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // ========================================================================
+    // Window suffixes
+    // ========================================================================
+
+    local function int suffix_up(int d);
+      int sum  = 0;
+      int best = 0;
+      for (int i = 0; i < HistoryDepth; i++) begin
+        sum += history_q[d][i];
+        if (sum > best) best = sum;
+      end
+      return bound_up_q[d] + best;
+    endfunction
+
+    local function int suffix_low(int d);
+      int sum  = 0;
+      int best = 0;
+      for (int i = 0; i < HistoryDepth; i++) begin
+        sum += history_q[d][i];
+        if (sum < best) best = sum;
+      end
+      return bound_low_q[d] + best;
+    endfunction
+
+    // ========================================================================
+    // S2
+    // ========================================================================
+
+    local function bit in_flight(int m);
+      int count = 0;
+      for (int d = 0; d < int'(num_domains); d++) begin
+        if (enabled_in(m, d)) begin
+          if (!accept_q[d][entry_of[m][d]]) return 1'b0;
+          count++;
+        end
+      end
+      return count > 0;
+    endfunction
+
+    local function bit granted(int m);
+      if (!in_flight(m)) return 1'b0;
+      for (int d = 0; d < int'(num_domains); d++) begin
+        if (enabled_in(m, d) && freeze_q[d]) return 1'b0;
+      end
+      return 1'b1;
+    endfunction
+
+    local function dir_e accepted_dir(int m);
+      for (int d = 0; d < int'(num_domains); d++) begin
+        if (enabled_in(m, d)) return accept_dir_q[d][entry_of[m][d]];
+      end
+      return DirOff;
+    endfunction
+
+    local function int exact_step(int d);
+      int step = 0;
+      for (int e = 0; e < int'(num_entries); e++) begin
+        if (is_candidate(d, e) && granted(module_at(d, e))) begin
+          if (accepted_dir(module_at(d, e)) == DirOn) step += weight_at(d, e);
+          else step -= weight_at(d, e);
+        end
+      end
+      return step;
+    endfunction
+
+    function void get_s2(output logic [MaxModules-1:0] grant, output logic [MaxModules-1:0] grant_on,
+                         output logic [MaxModules-1:0] in_flight, output int step[MaxDomains]);
+      grant     = '0;
+      grant_on  = '0;
+      in_flight = '0;
+      for (int m = 0; m < int'(num_modules); m++) begin
+        in_flight[m] = this.in_flight(m);
+        grant[m]     = granted(m);
+        grant_on[m]  = grant[m] && accepted_dir(m) == DirOn;
+      end
+      for (int d = 0; d < MaxDomains; d++) begin
+        step[d] = d < int'(num_domains) ? exact_step(d) : 0;
+      end
+    endfunction
+
+    // ========================================================================
+    // S1 scan of one domain
+    // ========================================================================
+
+    local function void scan_domain(input int d, input request_t [MaxModules-1:0] req,
+                                    input bit flight[MaxModules], input bit hold,
+                                    ref bit accept[MaxDomains][MaxEntries],
+                                    ref dir_e accept_dir[MaxDomains][MaxEntries],
+                                    ref int bound_up[MaxDomains], ref int bound_low[MaxDomains]);
+      visit_t      visits[$];
+      int          urgent;
+      int          pending_count;
+      int          accepted_count;
+      int          upper;
+      int          lower;
+      int          stop;
+      int          last_certain;
+      int          last_shared;
+      budget_set_t limit;
+      int          su;
+      int          sl;
+
+      // pending entries
+      pending_count = 0;
+      for (int e = 0; e < int'(num_entries); e++) begin
+        if (is_candidate(d, e) && req[module_at(d, e)].valid && !flight[module_at(d, e)]) begin
+          pending_count++;
+        end
+      end
+
+      bound_up[d]  = 0;
+      bound_low[d] = 0;
+      if (freeze_q[d] || hold) begin
+        denied_q[d] = pending_count;
+        return;
+      end
+
+      // scan list
+      urgent = urgent_module_in(d);
+      if (urgent >= 0) begin
+        if (req[urgent].valid && !flight[urgent]) begin
+          visits.push_back('{position: 0, entry: entry_of[urgent][d],
+                             shared: enabled_count(urgent) > 1});
+        end
+      end else begin
+        for (int pass = 0; pass < 2; pass++) begin
+          int unsigned head = pass == 0 ? certain_head_q[d] : shared_head_q[d];
+          for (int k = 0; k < int'(num_entries); k++) begin
+            int unsigned position = (head + k) % num_entries;
+            int          e        = int'(cfg[d].order[position]);
+            int          m;
+            if (!is_candidate(d, e)) continue;
+            m = module_at(d, e);
+            if (!req[m].valid || flight[m]) continue;
+            if ((enabled_count(m) > 1) != (pass == 1)) continue;
+            visits.push_back('{position: position, entry: e, shared: pass == 1});
+          end
+        end
+      end
+
+      // checks, stopping at the first failure
+      limit          = budgets(d);
+      su             = suffix_up(d);
+      sl             = suffix_low(d);
+      upper          = 0;
+      lower          = 0;
+      stop           = -1;
+      accepted_count = 0;
+      last_certain   = -1;
+      last_shared    = -1;
+      foreach (visits[k]) begin
+        int   e = int'(visits[k].entry);
+        int   w = weight_at(d, e);
+        dir_e dir = req[module_at(d, e)].dir;
+        int   upper_next;
+        int   lower_next;
+        if (!visits[k].shared) begin
+          upper_next = upper + (dir == DirOn ? w : -w);
+          lower_next = lower + (dir == DirOn ? w : -w);
+        end else begin
+          upper_next = upper + (dir == DirOn ? w : 0);
+          lower_next = lower + (dir == DirOn ? 0 : -w);
+        end
+        if (upper_next > int'(limit.up) || lower_next < -int'(limit.down) ||
+            upper_next + su > int'(limit.window_up) ||
+            lower_next + sl < -int'(limit.window_down)) begin
+          stop = k;
+          break;
+        end
+        upper             = upper_next;
+        lower             = lower_next;
+        accept[d][e]      = 1'b1;
+        accept_dir[d][e]  = dir;
+        accepted_count++;
+        if (visits[k].shared) last_shared = k;
+        else last_certain = k;
+      end
+
+      bound_up[d]  = upper > 0 ? upper : 0;
+      bound_low[d] = lower < 0 ? lower : 0;
+      denied_q[d]  = pending_count - accepted_count;
+
+      // head pointers
+      if (urgent < 0) begin
+        if (stop >= 0 && !visits[stop].shared) begin
+          certain_head_q[d] = visits[stop].position;
+        end else if (last_certain >= 0) begin
+          certain_head_q[d] = (visits[last_certain].position + 1) % num_entries;
+        end
+        if (stop >= 0 && visits[stop].shared) begin
+          shared_head_q[d] = visits[stop].position;
+        end else if (last_shared >= 0) begin
+          shared_head_q[d] = (visits[last_shared].position + 1) % num_entries;
+        end
+      end
+    endfunction
+
+    // ========================================================================
+    // Cycle
+    // ========================================================================
+
+    function void clock(input request_t [MaxModules-1:0] req, input logic [MaxModules-1:0] module_off,
+                        input logic [MaxModules-1:0] bypass_hint, input logic [MaxDomains-1:0] freeze,
+                        input logic [MaxDomains-1:0] fallback, input logic hold);
+      bit          flight      [MaxModules];
+      int          step        [MaxDomains];
+      int unsigned age         [MaxModules];
+      bit          accept      [MaxDomains][MaxEntries];
+      dir_e        accept_dir  [MaxDomains][MaxEntries];
+      int          bound_up    [MaxDomains];
+      int          bound_low   [MaxDomains];
+      bit          qualify     [MaxModules];
+      int          qualify_count[MaxDomains];
+      bit          fit         [MaxDomains][MaxEntries];
+      bit          eligible    [MaxModules];
+      int          candidate   [MaxDomains];
+      bit          urgent      [MaxModules];
+
+      // S2 of this cycle
+      for (int m = 0; m < MaxModules; m++) flight[m] = m < int'(num_modules) && in_flight(m);
+      for (int d = 0; d < MaxDomains; d++) step[d] = d < int'(num_domains) ? exact_step(d) : 0;
+
+      // ages of req(t)
+      for (int m = 0; m < MaxModules; m++) begin
+        age[m] = 0;
+        if (m < int'(num_modules) && req[m].valid && last_req_q[m].valid &&
+            last_req_q[m].dir == req[m].dir) begin
+          age[m] = last_age_q[m] < AgeLimit ? last_age_q[m] + 1 : AgeLimit;
+        end
+      end
+
+      // S1
+      for (int d = 0; d < MaxDomains; d++) begin
+        for (int e = 0; e < MaxEntries; e++) begin
+          accept[d][e]     = 1'b0;
+          accept_dir[d][e] = DirOff;
+        end
+        bound_up[d]  = 0;
+        bound_low[d] = 0;
+        denied_q[d]  = 0;
+      end
+      for (int d = 0; d < int'(num_domains); d++) begin
+        scan_domain(d, req, flight, hold, accept, accept_dir, bound_up, bound_low);
+      end
+
+      // idle-domain bypass
+      for (int d = 0; d < MaxDomains; d++) qualify_count[d] = 0;
+      for (int m = 0; m < int'(num_modules); m++) begin
+        qualify[m] = bypass_hint[m] && module_off[m] && !req[m].valid && !flight[m] &&
+                     enabled_count(m) > 0;
+        for (int d = 0; d < int'(num_domains); d++) begin
+          if (!qualify[m] || !enabled_in(m, d)) continue;
+          if (!fit_q[d][entry_of[m][d]] || freeze_q[d] || fallback_q[d] || hold ||
+              urgent_module_in(d) >= 0 || accepted_any(d)) begin
+            qualify[m] = 1'b0;
+          end
+          for (int other = 0; other < int'(num_modules); other++) begin
+            if (enabled_in(other, d) && req[other].valid) qualify[m] = 1'b0;
+          end
+        end
+        for (int d = 0; d < int'(num_domains); d++) begin
+          if (qualify[m] && enabled_in(m, d)) qualify_count[d]++;
+        end
+      end
+      for (int m = 0; m < int'(num_modules); m++) begin
+        bit alone = qualify[m];
+        for (int d = 0; d < int'(num_domains); d++) begin
+          if (enabled_in(m, d) && qualify_count[d] != 1) alone = 1'b0;
+        end
+        if (!alone) continue;
+        for (int d = 0; d < int'(num_domains); d++) begin
+          if (!enabled_in(m, d)) continue;
+          accept[d][entry_of[m][d]]     = 1'b1;
+          accept_dir[d][entry_of[m][d]] = DirOn;
+          bound_up[d]                   = weight_at(d, entry_of[m][d]);
+          bound_low[d]                  = 0;
+        end
+      end
+
+      // fit bits for the next cycle
+      for (int d = 0; d < MaxDomains; d++) begin
+        for (int e = 0; e < MaxEntries; e++) begin
+          fit[d][e] = 1'b0;
+          if (!is_candidate(d, e) || freeze_q[d] || fallback_q[d] || hold) continue;
+          fit[d][e] = weight_at(d, e) <= int'(cfg[d].normal.up) &&
+                      weight_at(d, e) + suffix_up(d) <= int'(cfg[d].normal.window_up);
+        end
+      end
+
+      // urgency for the next cycle
+      for (int m = 0; m < MaxModules; m++) begin
+        eligible[m] = m < int'(num_modules) && req[m].valid && age[m] >= int'(aging_threshold) &&
+                      !flight[m] && enabled_count(m) > 0;
+        for (int d = 0; d < int'(num_domains); d++) begin
+          if (eligible[m] && enabled_in(m, d) && freeze_q[d]) eligible[m] = 1'b0;
+        end
+      end
+      for (int d = 0; d < MaxDomains; d++) begin
+        candidate[d] = -1;
+        for (int m = 0; m < int'(num_modules); m++) begin
+          if (!eligible[m] || !enabled_in(m, d)) continue;
+          if (candidate[d] < 0 || age[m] > age[candidate[d]]) candidate[d] = m;
+        end
+      end
+      for (int m = 0; m < MaxModules; m++) begin
+        urgent[m] = eligible[m];
+        for (int d = 0; d < int'(num_domains); d++) begin
+          if (enabled_in(m, d) && candidate[d] != m) urgent[m] = 1'b0;
+        end
+      end
+
+      // rising edge
+      for (int d = 0; d < MaxDomains; d++) begin
+        for (int e = 0; e < MaxEntries; e++) begin
+          accept_q[d][e]     = accept[d][e];
+          accept_dir_q[d][e] = accept_dir[d][e];
+          fit_q[d][e]        = fit[d][e];
+        end
+        bound_up_q[d]  = bound_up[d];
+        bound_low_q[d] = bound_low[d];
+        for (int i = HistoryDepth - 1; i > 0; i--) history_q[d][i] = history_q[d][i-1];
+        history_q[d][0]       = step[d];
+        charged_fallback_q[d] = fallback_q[d];
+        freeze_q[d]           = freeze[d];
+        fallback_q[d]         = fallback[d];
+      end
+      for (int m = 0; m < MaxModules; m++) begin
+        urgent_q[m]   = urgent[m];
+        last_req_q[m] = m < int'(num_modules) ? req[m] : '0;
+        last_age_q[m] = age[m];
+      end
+    endfunction
+
+    function bit charged_fallback(int unsigned d);
+      return charged_fallback_q[d];
+    endfunction
+
+    // ========================================================================
+    // Further views for checkers
+    // ========================================================================
+
+    // Some accept bit is set, so S2 is not empty
+    function bit s2_busy();
+      for (int d = 0; d < int'(num_domains); d++) if (accepted_any(d)) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // Pending entries of domain d that S1 did not accept in the last clock()
+    function int unsigned denied(int unsigned d);
+      return denied_q[d];
+    endfunction
+
+    // Module m is urgent in the current cycle
+    function bit urgent(int unsigned m);
+      return urgent_q[m];
+    endfunction
+
+    // Registered state of every domain, for failure reports
+    function string describe();
+      string text = "";
+      for (int d = 0; d < int'(num_domains); d++) begin
+        string accepted = "";
+        string history  = "";
+        for (int e = 0; e < int'(num_entries); e++) begin
+          if (accept_q[d][e]) accepted = {accepted, $sformatf(" %0d", module_at(d, e))};
+        end
+        for (int i = 0; i < int'(HistoryDepth); i++) history = {history, $sformatf(" %0d", history_q[d][i])};
+        text = {text, $sformatf("domain %0d: accepted [%s ] bounds %0d..%0d history [%s ] heads %0d/%0d%s%s\n",
+                                d, accepted, bound_low_q[d], bound_up_q[d], history,
+                                certain_head_q[d], shared_head_q[d], freeze_q[d] ? " frozen" : "",
+                                fallback_q[d] ? " fallback" : "")};
+      end
+      for (int m = 0; m < int'(num_modules); m++) begin
+        if (urgent_q[m]) text = {text, $sformatf("module %0d urgent\n", m)};
+      end
+      return text;
+    endfunction
+
+  endclass
+
+endpackage
