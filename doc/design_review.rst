@@ -34,9 +34,9 @@ The table lists the findings of the first review.
        An OFF, then two ONs in the following cycles each pass a check of the
        window ending at the new step, yet a later window holds +20.
      - high
-     - S1 checks the worst suffix of the history on each side, with the
-       in-flight step bounded by the registered accepted bound (interface,
-       Section 7.6).
+     - S1 checks the worst suffix of the history on each side, including
+       the step S2 makes in the same cycle, which is fixed by registered
+       state (interface, Section 7.6).
      - adm / l1_window; top / l1_off_then_two_on; window checker in every
        random test
    * - L2
@@ -220,3 +220,32 @@ The table lists the cases found by reading the plan a second time.
        module is available and the work is done. Chatter counts demands
        withdrawn before the module became available (Section 6).
      - top / demand_level
+
+4. Findings from verification
+=============================
+
+The admission engine's own testbench found the case below against the
+rules as first specified. It changed the architecture, so it carries the
+same review as the findings above.
+
+.. list-table:: Verification findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - V1
+     - An urgent shared module fits its first domain but not yet its second.
+       The first domain accepts it, and the widened bound of that acceptance
+       blocks the first domain in the next cycle, when the second domain
+       accepts it. The two domains accept it in alternate cycles and it
+       misses the grant bound.
+     - high
+     - S1 takes the step that S2 makes in the same cycle exactly from the
+       accept registers and the registered freeze, so an acceptance that is
+       not granted is never counted (interface, Section 7.6).
+     - adm / random; adm / hold_quiescent; adm_formal / random;
+       adm_formal / l2_frozen_neighbour
