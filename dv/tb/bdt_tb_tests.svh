@@ -71,21 +71,25 @@ task automatic test_reset_mid_traffic();
     #1;
     if (pready_o !== 1'b0) fail("pready_o high in reset");
 
-    // First cycle after reset: the probe raises its demand and an APB setup phase starts
+    // First cycle after reset: the probe raises its demand. In even rounds an APB
+    // setup phase starts there; in odd rounds the access phase held through reset
+    // completes there.
     reset_request = 1'b0;
     set_access(probe, 1'b1);
     apb_select = 1'b1;
-    apb_enable = 1'b0;
+    apb_enable = round[0];
     tick();
     first = cycle;
     #1;
-    if (pready_o !== 1'b0) fail("pready_o high in a setup phase");
-    apb_enable = 1'b1;
-    tick();
-    #1;
+    if (round[0] == 1'b0) begin
+      if (pready_o !== 1'b0) fail("pready_o high in a setup phase");
+      apb_enable = 1'b1;
+      tick();
+      #1;
+    end
     if (pready_o !== 1'b1 || pslverr_o !== 1'b1 || prdata_o !== '0) begin
-      fail($sformatf("APB access phase in the second cycle after reset: pready %b pslverr %b prdata %h",
-                     pready_o, pslverr_o, prdata_o));
+      fail($sformatf("APB access phase in cycle %0d after reset: pready %b pslverr %b prdata %h",
+                     cycle - first + 1, pready_o, pslverr_o, prdata_o));
     end
     apb_select = 1'b0;
     apb_enable = 1'b0;
