@@ -98,6 +98,7 @@ module bdt_adm_tb;
   function automatic void end_failed(input string reason);
     if (verdict) return;
     verdict = 1'b1;
+    print_figures();
     $display("TEST FAILED: %s", reason);
     $fatal(1, "%s failed", bench.test_name);
   endfunction
@@ -116,7 +117,7 @@ module bdt_adm_tb;
     check_stop();
   endfunction
 
-  function automatic void end_test();
+  function automatic void print_figures();
     figure("cycles", $sformatf("%0d", bench.total_cycles));
     figure("grants", $sformatf("%0d", bench.grant_total));
     figure("bypass_grants", $sformatf("%0d", bench.bypass_total));
@@ -126,10 +127,14 @@ module bdt_adm_tb;
     figure("worst_checked_latency", $sformatf("%0d", bench.latency.worst_checked_latency));
     figure("charged_steps", $sformatf("%0d", bench.budget.charged_steps));
     figure("bound_violations", $sformatf("%0d", bench.late_count));
+  endfunction
+
+  function automatic void end_test();
     if (bench.error_count > 0) end_failed(bench.first_error);
     if (bench.compare_cycles == 0 || bench.budget.charged_steps == 0) end_failed("no grant was checked");
     if (verdict) return;
     verdict = 1'b1;
+    print_figures();
     $display("TEST PASSED");
     $finish;
   endfunction
