@@ -760,3 +760,131 @@ task automatic test_b2_shared_latency();
   drain(2000);
   report_figures();
 endtask
+
+// ----------------------------------------------------------------------------
+// o1_held_hint
+// ----------------------------------------------------------------------------
+
+// Module 58 is alone in domain 3 while the test runs. A hint held in two cycles on
+// the OFF module is granted once through the bypass; a hint on a module that is
+// already on asks for nothing. Without the preemptive path hints do nothing.
+task automatic test_o1_held_hint();
+  int unsigned m;
+  longint      start;
+  longint      rise_cycle;
+  longint      fall_cycle;
+  int unsigned rises;
+  bit          last_clk;
+  cycle_limit = 5000;
+  m = ModCrypto;
+  reset_for(3);
+  ticks(30);
+
+  hint_value[m] = 1'b1;
+  tick();
+  start = cycle;
+  tick();
+  hint_value[m] = 1'b0;
+  rise_cycle = -1;
+  fall_cycle = -1;
+  rises      = 0;
+  last_clk   = 1'b0;
+  while (cycle < start + 40) begin
+    tick();
+    if (clk_en_o[m] && !last_clk) begin
+      rises++;
+      if (rise_cycle < 0) rise_cycle = cycle;
+    end
+    if (!clk_en_o[m] && last_clk && fall_cycle < 0) fall_cycle = cycle;
+    last_clk = clk_en_o[m];
+  end
+  if (PREEMPT_EN) begin
+    // Bypass in start, grant in start + 1. The hint of start + 1 reloads the decay
+    // counter, so idle holds in start + 17 and the clock stops in start + 21.
+    $display("  hint in %0d and %0d: clock rose %0d (expected %0d) %0d time(s), fell %0d (expected %0d)",
+             start, start + 1, rise_cycle, start + 2, rises, fall_cycle, start + 21);
+    if (rise_cycle != start + 2 || rises != 1 || fall_cycle != start + 21) begin
+      fail("o1: a held hint was not granted exactly once through the bypass");
+    end
+  end else begin
+    $display("  hint in %0d and %0d without the preemptive path: %0d rises", start, start + 1,
+             rises);
+    if (rises != 0) fail("o1: a hint woke a module without the preemptive path");
+  end
+
+  // A hint on a module that is on
+  hold_until_available(m, 2, start);
+  set_access(m, 1'b1);
+  hint_value[m] = 1'b1;
+  ticks(3);
+  hint_value[m] = 1'b0;
+  set_access(m, 1'b0);
+  for (int unsigned i = 0; i < 6; i++) begin
+    tick();
+    if (!available_o[m]) fail("o1: a hint on an available module changed its state");
+  end
+  drain(400);
+  report_figures();
+endtask
+
+// ----------------------------------------------------------------------------
+// hint_stuck
+// ----------------------------------------------------------------------------
+
+// A hint held for 300 cycles on module 58 wakes it and keeps it on until the
+// 257th cycle; the hint is masked from then on, so the module parks although the
+// line stays high, and a later hint is still masked. Access still wakes it.
+task automatic test_hint_stuck();
+  int unsigned m;
+  longint      start;
+  longint      fall_cycle;
+  bit          woke;
+  bit          was_on;
+  cycle_limit = 5000;
+  m = ModCrypto;
+  reset_for(3);
+  ticks(30);
+
+  hint_value[m] = 1'b1;
+  tick();
+  start      = cycle;
+  fall_cycle = -1;
+  was_on     = 1'b0;
+  while (cycle < start + 299) begin
+    tick();
+    if (clk_en_o[m]) was_on = 1'b1;
+    if (fall_cycle < 0 && was_on && !clk_en_o[m]) fall_cycle = cycle;
+    if (PREEMPT_EN && cycle == start + 272 && available_o[m] !== 1'b1) begin
+      fail("hint_stuck: module parked while its hint still acted");
+    end
+  end
+  hint_value[m] = 1'b0;
+  if (PREEMPT_EN) begin
+    // Last acting hint in start + 256, idle in start + 272, OFF registered in
+    // start + 274, clock off in start + 276.
+    $display("  hint high from %0d for 300 cycles: clock fell %0d (expected %0d)", start,
+             fall_cycle, start + 276);
+    if (fall_cycle != start + 276) fail("hint_stuck: the stuck hint was not masked after 257 cycles");
+  end else if (was_on) begin
+    fail("hint_stuck: a hint woke a module without the preemptive path");
+  end
+
+  ticks(20);
+  hint_value[m] = 1'b1;
+  ticks(2);
+  hint_value[m] = 1'b0;
+  woke = 1'b0;
+  for (int unsigned i = 0; i < 30; i++) begin
+    tick();
+    if (clk_en_o[m]) woke = 1'b1;
+  end
+  if (woke) fail("hint_stuck: the later hint woke the module");
+  $display("  later hint: no wake");
+
+  cores[m].add_job(2);
+  wait_available(m, 50);
+  $display("  access still wakes module %0d", m);
+  drain(400);
+  report_figures();
+endtask
+

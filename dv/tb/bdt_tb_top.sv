@@ -117,6 +117,7 @@ module bdt_tb_top
   bit                    reset_request;
   bit [NumModules-1:0]   force_enable;
   bit [NumModules-1:0]   force_value;
+  bit [NumModules-1:0]   hint_value;
   bit                    random_side_inputs;
   bit                    apb_random;
   int unsigned           hint_per_mille;
@@ -196,13 +197,13 @@ module bdt_tb_top
   function automatic void drive_side_inputs();
     logic [SensorWidth-1:0] code;
     if (!random_side_inputs) begin
-      hint_i          = '0;
+      hint_i          = hint_value;
       sensor_code_i   = '0;
       sensor_valid_i  = '0;
       sensor_parity_i = '0;
       return;
     end
-    // Hints and sensor samples are ignored by the current design.
+    // Sensor samples are ignored while the droop loop is not built.
     for (int unsigned m = 0; m < NumModules; m++) begin
       hint_i[m] = (hint_per_mille != 0) && ($urandom_range(999, 0) < hint_per_mille);
     end
@@ -503,6 +504,7 @@ module bdt_tb_top
     reset_request      = 1'b1;
     force_enable       = '0;
     force_value        = '0;
+    hint_value         = '0;
     random_side_inputs = 1'b0;
     apb_random         = 1'b0;
     apb_phase          = 0;
@@ -547,6 +549,8 @@ module bdt_tb_top
       "sub_clk_follow":     test_sub_clk_follow();
       "demand_level":       test_demand_level();
       "b2_shared_latency":  test_b2_shared_latency();
+      "o1_held_hint":       test_o1_held_hint();
+      "hint_stuck":         test_hint_stuck();
       default:              fail($sformatf("unknown test '%s'", test_name));
     endcase
 
