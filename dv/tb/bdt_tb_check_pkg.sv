@@ -419,8 +419,8 @@ package bdt_tb_check_pkg;
       if (granted) check_bound(index);
     endfunction
 
-    // Section 7.12: grant <= a + T + 9 + 9 Q. Q counts the requests pending in a + T
-    // that come first in the age order (older, or as old with a smaller module number).
+    // Grant bound a + T + 9 + 9 Q, with Q the requests pending in a + T that come
+    // first in the age order (older, or as old with a smaller module number).
     function void check_bound(input int index);
       request_record_t record;
       request_record_t other;
@@ -504,34 +504,11 @@ package bdt_tb_check_pkg;
     // Queries for tests
     // ========================================================================
 
-    function int unsigned open_on_requests();
-      int unsigned count;
-      count = 0;
-      foreach (records[i]) if (!records[i].done && records[i].on) count++;
-      return count;
-    endfunction
-
     function int unsigned open_requests();
       int unsigned count;
       count = 0;
       foreach (records[i]) if (!records[i].done) count++;
       return count;
-    endfunction
-
-    // Last granted request of a module and direction: registered and grant cycles
-    function bit last_grant(input int unsigned m, input bit on, output longint registered,
-                            output longint granted_cycle);
-      registered    = -1;
-      granted_cycle = -1;
-      for (int i = records.size() - 1; i >= 0; i--) begin
-        if (records[i].module_id == m && records[i].on == on && records[i].done &&
-            records[i].granted) begin
-          registered    = records[i].registered;
-          granted_cycle = records[i].finished;
-          return 1'b1;
-        end
-      end
-      return 1'b0;
     endfunction
 
     function void report(input string prefix);

@@ -30,10 +30,6 @@ package bdt_tb_core_pkg;
     int unsigned busy_max;
     int unsigned pulse_per_mille;
 
-    // Counts
-    int unsigned demands;
-    int unsigned pulses;
-
     function new(input int unsigned module_id);
       this.module_id = module_id;
       clear();
@@ -50,8 +46,6 @@ package bdt_tb_core_pkg;
       gap_max         = 16;
       busy_max        = 8;
       pulse_per_mille = 0;
-      demands         = 0;
-      pulses          = 0;
     endfunction
 
     function void add_job(input int unsigned busy);
@@ -103,7 +97,6 @@ package bdt_tb_core_pkg;
         end
         // A rare withdrawn demand that never waits for the module
         if (pulse_per_mille != 0 && $urandom_range(999, 0) < pulse_per_mille) begin
-          pulses++;
           pulse_left = $urandom_range(1, 0);
           gap_left   = $urandom_range(gap_max, 0);
           return 1'b1;
@@ -117,7 +110,6 @@ package bdt_tb_core_pkg;
     function void start(input int unsigned busy);
       level     = 1'b1;
       busy_left = busy;
-      demands++;
     endfunction
 
   endclass

@@ -526,7 +526,7 @@ task automatic test_o4_back_to_back();
            fall[0], expiry + 4, rise[0], rise[1], expiry + 5, rise[2], expiry + 6);
   if (fall[0] != expiry + 4 || rise[0] != expiry + 5 || rise[1] != expiry + 5 ||
       rise[2] != expiry + 6) begin
-    fail("o4: OFF followed by ONs in domain 4 admitted at other cycles than Section 7 gives");
+    fail("o4: OFF followed by ONs in domain 4 admitted at other cycles than the admission rules give");
   end
   free_access(0);
   free_access(37);

@@ -452,7 +452,7 @@ module bdt_tb_top
     figure("worst_wake_latency", monitor.worst_wake_latency, "cycles from demand to clk_en_o");
     figure("worst_wake_module", monitor.worst_wake_module, "");
     figure("worst_request_to_grant", monitor.worst_grant_latency, "cycles");
-    figure("bound_margin_min", monitor.worst_bound_margin, "cycles below the Section 7.12 bound");
+    figure("bound_margin_min", monitor.worst_bound_margin, "cycles below the grant bound");
     figure("requests_checked", monitor.bound_checked, "");
     figure("bound_not_applicable", monitor.bound_not_applicable, "");
     begin
