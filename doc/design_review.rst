@@ -34,9 +34,9 @@ The table lists the findings of the first review.
        An OFF, then two ONs in the following cycles each pass a check of the
        window ending at the new step, yet a later window holds +20.
      - high
-     - S1 checks the worst suffix of the history on each side, including
-       the step S2 makes in the same cycle, which is fixed by registered
-       state (interface, Section 7.6).
+     - S1 checks the worst suffix of the history on each side, with the
+       step S2 makes in the same cycle bounded by the registered accepted
+       bound (interface, Section 7.6).
      - adm / l1_window; top / l1_off_then_two_on; window checker in every
        random test
    * - L2
@@ -244,8 +244,10 @@ same review as the findings above.
        accepts it. The two domains accept it in alternate cycles and it
        misses the grant bound.
      - high
-     - S1 takes the step that S2 makes in the same cycle exactly from the
-       accept registers and the registered freeze, so an acceptance that is
-       not granted is never counted (interface, Section 7.6).
-     - adm / random; adm / hold_quiescent; adm_formal / random;
-       adm_formal / l2_frozen_neighbour
+     - Open. The planned fix takes the step that S2 makes in the same cycle
+       exactly from the accept registers and the registered freeze, so an
+       acceptance that is not granted is never counted (interface,
+       Section 7.6).
+     - adm / random, adm / hold_quiescent, adm_formal / random and
+       adm_formal / l2_frozen_neighbour fail on it and are listed as known
+       issues
