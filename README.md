@@ -1,0 +1,124 @@
+# ballet-DIDT
+
+A floorplan-aware di/dt governor for one compute cluster. Every cycle it
+decides which of 64 gateable modules may start or stop their clocks, so that
+the current step in each of 16 power-pin domains stays inside a per-cycle
+budget and an 8-cycle window budget. Each module draws from one to four
+domains, and a transition that touches several domains is granted by all of
+them in the same cycle or by none.
+
+```
+ access_i --> activity monitors --+ demand, idle expiry
+ hint_i ----> preemptive path ----+ wake hints, bypass
+                                  v
+                      request formation <---- progressive sequencer
+                                  | request register
+                                  v
+             +------- domain admission engine --------+
+             | S1  per-domain scan and budget checks  |<-- freeze, fallback
+             | S2  atomic grant, window history, aging|    (droop loop <-- sensor_*_i)
+             +-------------------+--------------------+
+                                 v grants
+                     availability interface --> clk_en_o, sub_clk_en_o, available_o
+ APB4 <--> configuration and telemetry --> irq_o
+```
+
+## Features
+
+- Activity monitors per module: deglitched demand level, decay counter with
+  a 4- to 10-bit idle threshold, minimum on-residency, chatter and stuck
+  detection that stops the idle timer.
+- Domain admission engine: 16 queues of up to 12 entries scanned in parallel,
+  request register then two stages, separate up and down budgets per cycle
+  and per 8-cycle window with 5-bit weights, interval accounting for modules
+  shared between domains, worst-suffix window check, atomic multi-domain
+  grant, aging with per-domain urgent candidates, freeze and fallback inputs,
+  and an idle-domain bypass for hints.
+- Availability interface: OFF, WAKING, ON and PARKING per module, a
+  programmable settle time before `available_o`, and `available_o` low for
+  at least three cycles before the clock stops.
+- Build parameters `PREEMPT_EN`, `PROGRESSIVE_EN` and `DROOP_EN`. The full
+  build and the build with all three at 0 are shipped.
+
+The specification is `doc/interface.rst` and the review of the architecture
+is `doc/design_review.rst`.
+
+## What is built
+
+| Unit | State |
+|---|---|
+| Activity monitors | built, tested at the top level |
+| Domain admission engine | built, own testbench and top-level tests |
+| Preemptive wake path | built, tested at the top level |
+| Availability interface | built, tested at the top level |
+| Progressive sequencer | not built; each sub-clock enable follows its module's clock enable |
+| Droop loop | not built; sensor inputs are ignored and `throttle_o` is none |
+| Configuration and telemetry | not built; the active configuration is `RESET_CONFIG` and every APB transfer ends with `pslverr_o` |
+
+## Use
+
+The test command is:
+
+```
+make lint elab test
+```
+
+| Target | What it runs |
+|---|---|
+| `make lint` | Verilator `-Wall` and slang on both shipped builds |
+| `make elab` | Yosys `read_slang` of both builds, failing on a latch, loop, undriven or multiply driven net |
+| `make test` | every bench and test of `dv/regression.list`, closing with `N passed, N failed` |
+| `make synth` | OpenROAD flow synthesis on ASAP7 and a timing report at the slow corner |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy |
+
+## Measured results
+
+The table below gives the figures measured so far and the target that
+measured each one.
+
+| Figure | Result | Requirement | Measured by |
+|---|---|---|---|
+| Clock at the ASAP7 slow corner, before placement | worst setup slack +246 ps at 1876 ps | 533 MHz | `make synth` |
+| Cells and area after synthesis | 111,373 cells, 13,944 um2 | | `make synth` |
+| Last grant of the review's shared-module case at 4 domains and 6 entries | 41 cycles from request | 48 cycles (proof not yet run) | `make test` (top_b2 / b2_shared_latency, adm_b2 / b2_shared) |
+| Last wake of all 64 modules from deep idle | 50 cycles from demand to `clk_en_o` | within the bound of the interface, Section 7.12 | `make test` (top / wake_all_64) |
+| Budgets per cycle and per window in every domain | never exceeded in any test | never | `make test` (independent checkers) |
+
+The worst setup path of each pipeline group at the slow corner is given
+below (`make synth`, before placement, ideal clock, no wire parasitics,
+input and output delays of 20% of the period).
+
+| Path group | Worst slack | Start and end |
+|---|---|---|
+| S1 scan to the accept registers | +485 ps | urgency register to an accept bit |
+| S1 scan to the bound registers | +246 ps | urgency register to an accepted bound |
+| S2 grant, heads and request formation | +324 ps | urgency register to a shared head |
+| Window history | +429 ps | accept register to a suffix extremum |
+| Aging and urgency | +694 ps | request register to the urgency register |
+| Hint bypass from `hint_i` | +687 ps | `hint_i` to an accepted bound |
+| Activity monitors | +1155 ps | |
+
+No layout has been run, so hold and routed timing are not known.
+
+## Known issues
+
+Each line is a known issue of the design as it stands, with its reason.
+
+- An urgent shared module can be accepted by its domains in alternate cycles
+  and miss the grant bound, because the window check counts an acceptance
+  that S2 does not grant (interface, Section 7.6; design review, V1). The
+  failing tests are listed in `dv/known_failures.list` and count as failed
+  in `make test`.
+- The progressive sequencer, the droop loop and the configuration and
+  telemetry unit are not built, so their features, registers, interrupt and
+  the droop and power-virus targets are missing.
+- The 48-cycle grant bound at 4 domains and 6 entries is not proved. The
+  formal harness has not landed, so `make formal` does not exist yet.
+- The mutant table holds 16 drawn rows, but no catching test is chosen and
+  no mutant has been run, so `make mutants` fails and is not part of CI.
+  Rows M02 and M14 look equivalent by reading and are not proved so.
+- Line and branch coverage is not measured.
+- The hinted-wake target of 2 cycles is checked by no committed test that
+  reports the figure. The top-level hint tests check a held and a stuck hint.
+- Timing is known only after synthesis, before placement. No layout, hold
+  analysis or gate-level simulation has been run.
