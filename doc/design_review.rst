@@ -37,7 +37,7 @@ The table lists the findings of the first review.
      - S1 checks the worst suffix of the history on each side, with the
        step S2 makes in the same cycle bounded by the registered accepted
        bound (interface, Section 7.6).
-     - adm / l1_window; top / l1_off_then_two_on; window checker in every
+     - adm_formal / l1_window; top_cfg / l1_off_then_two_on; window checker in every
        random test
    * - L2
      - U in {A, F}, X in {A, B}, Y in {B, C}, Z in {C, A}, weights at the
@@ -127,7 +127,7 @@ The table lists the findings of the first review.
      - high
      - The bypass requires the module OFF with nothing registered or in
        flight, from registered state (Section 7.11).
-     - adm / o1_held_hint; top level not built (preemptive path)
+     - adm / o1_held_hint; top / o1_held_hint
    * - O2
      - B's ON is registered in t-1 and A is bypassed in t in the same domain.
        Both are granted in t+1 for +20 against a budget of 16. The window
@@ -143,7 +143,7 @@ The table lists the findings of the first review.
      - high
      - Return to ON only once the OFF is neither registered nor in flight
        (Section 5.2).
-     - top / o3_parking_race
+     - top_cfg / o3_parking_race
    * - O4
      - The request register is formed from the state before S2's update, so
        an OFF granted in t+1 is pending again in t+2 and its credit admits
@@ -219,7 +219,7 @@ The table lists the cases found by reading the plan a second time.
      - ``access_i`` is a demand level, raised before issue and held until the
        module is available and the work is done. Chatter counts demands
        withdrawn before the module became available (Section 6).
-     - top / demand_level
+     - top_cfg / demand_level
 
 4. Findings from verification
 =============================
