@@ -46,7 +46,7 @@ The table lists the findings of the first review.
      - high
      - A request is eligible for urgency only while none of its domains is
        frozen (Section 7.9).
-     - adm / l2_frozen_neighbour
+     - adm_formal / l2_frozen_neighbour
    * - L3
      - A shadow write lands in a domain that the commit has already
        validated. The swap copies an unchecked weight above its budget.
@@ -97,7 +97,7 @@ The table lists the findings of the first review.
      - Certain entries are scanned before shared entries, ages tie-break by
        module number, and the specification derives the bound
        (Sections 7.4, 7.9 and 7.12).
-     - adm / b2_shared; top_b2 / b2_shared_latency; formal trace check
+     - adm_b2 / b2_shared; top_b2 / b2_shared_latency; formal trace check
        (make formal)
    * - B3
      - A proof of depth 60 from reset sees only the default configuration,
@@ -135,7 +135,7 @@ The table lists the findings of the first review.
      - high
      - Bypass only while the domain's slice of the request register is empty
        and nothing of it is accepted, and load +w into the accepted bound.
-     - adm / o2_bypass_and_request
+     - adm_formal / o2_bypass_and_request
    * - O3
      - M's OFF is registered in s and demand arrives in s while S1 accepts
        the OFF. M returns to ON, available rises in s+1, and clock and
@@ -210,7 +210,7 @@ The table lists the cases found by reading the plan a second time.
        cycle, and the fit bits are cleared by the hold, so they are
        recomputed under the new set before the bypass resumes (Sections 7.11
        and 11.4).
-     - adm / bypass_commit_swap
+     - adm_formal / bypass_commit_swap
    * - R5
      - Read as a pulse of use, ``access_i`` never rises for an OFF ALU that
        issue select waits on, so the core hangs. A one-cycle pulse is also

@@ -648,9 +648,10 @@ from ``hint_i`` is a few gates to the accept register.
 Let *T* be ``aging_threshold``. Consider a request registered first in cycle
 *a*, with no freeze, sensor fault or commit in the interval and no request
 withdrawn before its grant. Its age reaches *T* in *a* + *T*, and from then
-every request older than it is eligible. Let *Q* be the number of pending
-requests older than it in cycle *a* + *T*; later requests are younger and
-never join them.
+every request ahead of it in the aging order is eligible. Let *Q* be the
+number of pending requests ahead of it in that order (older, or of the same
+age with a smaller module number) in cycle *a* + *T*; later requests come
+after it and never join them.
 
 An urgent module's domains admit nothing else. Their last non-zero step is
 the one S2 makes in the first urgent cycle *u*, so after at most six exact
