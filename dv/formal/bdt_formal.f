@@ -1,0 +1,16 @@
++incdir+rtl
+rtl/bdt_pkg.sv
+rtl/bdt_gate_fsm.sv
+rtl/bdt_avail.sv
+rtl/bdt_adm_queue.sv
+rtl/bdt_adm_window.sv
+rtl/bdt_adm_grant.sv
+rtl/bdt_adm_aging.sv
+rtl/bdt_adm_bypass.sv
+rtl/bdt_admission.sv
+bdt_formal_dut.sv
+bdt_formal_membership.sv
+bdt_formal_cfg_check.sv
+bdt_formal_shadow.sv
+bdt_formal_harness.sv
+bdt_formal_b2.sv

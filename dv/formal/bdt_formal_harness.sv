@@ -1,0 +1,471 @@
+// ============================================================================
+// bdt_formal_harness.sv : admission and availability proofs, formal size
+// ============================================================================
+
+module bdt_formal_harness
+  import bdt_pkg::*;
+#(
+  parameter int unsigned PROPERTY    = 1,
+  parameter bit          COVER       = 1'b0,
+  parameter bit          SHARED_CASE = 1'b0
+) (
+  input  logic                                clk_i,
+  input  logic                                rst_ni,
+  input  domain_cfg_t [FormalDomains-1:0]     domain_cfg_i,
+  input  age_t                                aging_threshold_i,
+  input  module_cfg_t [FormalModules-1:0]     module_cfg_i,
+  input  logic        [FormalModules-1:0]     demand_i,
+  input  logic        [FormalModules-1:0]     idle_i,
+  input  logic        [FormalModules-1:0]     hint_i,
+  input  logic        [FormalDomains-1:0]     freeze_i
+);
+
+  localparam int unsigned NumModules   = FormalModules;
+  localparam int unsigned NumDomains   = FormalDomains;
+  localparam int unsigned NumEntries   = FormalEntries;
+  localparam int unsigned LatencyBound = 48;
+  localparam int unsigned WaitWidth    = 7;
+  localparam int unsigned RiseWidth    = 7;
+
+  // Property groups, one per proof task
+  localparam int unsigned PropBudget    = 1;
+  localparam int unsigned PropEdges     = 2;
+  localparam int unsigned PropAvailable = 3;
+  localparam int unsigned PropRequests  = 4;
+  localparam int unsigned PropLatency   = 5;
+  localparam int unsigned PropStep      = 6;
+
+  localparam bit LatencyClass = PROPERTY == PropLatency;
+
+  // ==========================================================================
+  // Free configuration and inputs
+  // ==========================================================================
+
+  // Every input of this top level is free in each cycle. The configuration
+  // inputs are held to their first value, which makes them free constants.
+  logic first_q = 1'b1;
+  logic rst_n;
+
+  always @(posedge clk_i) first_q <= 1'b0;
+
+  // Reset is low in the first cycle. The safety runs may reset again at any
+  // time.
+  assign rst_n = !first_q && (LatencyClass || rst_ni);
+
+  domain_cfg_t [NumDomains-1:0] domain_cfg;
+  age_t                         aging_threshold;
+  module_cfg_t [NumModules-1:0] module_cfg;
+
+  always @(posedge clk_i) begin
+    domain_cfg      <= domain_cfg_i;
+    aging_threshold <= aging_threshold_i;
+    module_cfg      <= module_cfg_i;
+  end
+
+  always @(posedge clk_i) begin
+    if (!first_q) begin
+      assume (domain_cfg_i == domain_cfg);
+      assume (aging_threshold_i == aging_threshold);
+      assume (module_cfg_i == module_cfg);
+    end
+  end
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  request_t [NumModules-1:0]                  req;
+  logic     [NumModules-1:0]                  grant;
+  logic     [NumModules-1:0]                  grant_on;
+  logic     [NumModules-1:0]                  in_flight;
+  logic     [NumModules-1:0]                  module_off;
+  logic     [NumModules-1:0]                  clk_en;
+  logic     [NumModules-1:0]                  available;
+  logic     [0:0][MaxSubEntries-1:0]          sub_clk_en;
+  sum_t     [NumDomains-1:0]                  step_report;
+  logic                                       s2_busy;
+  logic     [NumModules-1:0]                  demand;
+  logic     [NumModules-1:0]                  idle;
+  logic     [NumModules-1:0]                  hint;
+  logic     [NumDomains-1:0]                  freeze;
+
+  bdt_formal_dut u_dut (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .domain_cfg_i      (domain_cfg),
+    .aging_threshold_i (aging_threshold),
+    .module_cfg_i      (module_cfg),
+    .demand_i          (demand),
+    .idle_i            (idle),
+    .hint_i            (hint),
+    .freeze_i          (freeze),
+    .req_o             (req),
+    .grant_o           (grant),
+    .grant_on_o        (grant_on),
+    .in_flight_o       (in_flight),
+    .module_off_o      (module_off),
+    .clk_en_o          (clk_en),
+    .available_o       (available),
+    .sub_clk_en_o      (sub_clk_en),
+    .step_o            (step_report),
+    .s2_busy_o         (s2_busy)
+  );
+
+  // ==========================================================================
+  // Latency class
+  // ==========================================================================
+
+  // Once a module's request has been registered, its demand, hint and idle
+  // stay low: it requests at most once and never withdraws. An ON request
+  // that appears in the cycle of its own bypass grant does not count, so a
+  // module woken by the bypass can still make an OFF request.
+  logic [NumModules-1:0] requested_q;
+  logic [NumModules-1:0] quiet;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      quiet[m] = requested_q[m]
+              || (req[m].valid && !(req[m].dir == DirOn && grant[m] && grant_on[m]));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) requested_q <= '0;
+    else         requested_q <= quiet;
+  end
+
+  // In the directed case only modules 0, 2 and 6 demand, within the first
+  // eight cycles after reset, and nothing is hinted or idle.
+  localparam logic [NumModules-1:0] CaseModules = NumModules'(11'b000_0100_0101);
+
+  logic [3:0]            cycle_q;
+  logic [NumModules-1:0] case_mask;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n)           cycle_q <= '0;
+    else if (!cycle_q[3]) cycle_q <= cycle_q + 1'b1;
+  end
+
+  assign case_mask = (SHARED_CASE && cycle_q[3]) ? '0
+                   : SHARED_CASE                ? CaseModules
+                   :                              '1;
+
+  assign demand = (LatencyClass ? demand_i & ~quiet : demand_i) & case_mask;
+  assign idle   = (LatencyClass ? idle_i & ~quiet   : idle_i) & {NumModules{!SHARED_CASE}};
+  assign hint   = (LatencyClass ? hint_i & ~quiet   : hint_i) & {NumModules{!SHARED_CASE}};
+  assign freeze = LatencyClass ? '0 : freeze_i;
+
+  // ==========================================================================
+  // Configuration
+  // ==========================================================================
+
+  logic                                     cfg_valid;
+  logic                                     weights_ok;
+  logic                                     modules_ok;
+  logic                                     orders_ok;
+  logic    [NumModules-1:0][NumDomains-1:0] enabled;
+  weight_t [NumModules-1:0][NumDomains-1:0] weight;
+  logic    [NumModules-1:0]                 shared;
+
+  bdt_formal_cfg_check u_cfg_check (
+    .domain_cfg_i (domain_cfg),
+    .weights_ok_o (weights_ok),
+    .modules_ok_o (modules_ok),
+    .orders_ok_o  (orders_ok),
+    .valid_o      (cfg_valid)
+  );
+
+  bdt_formal_membership u_membership (
+    .domain_cfg_i (domain_cfg),
+    .enabled_o    (enabled),
+    .weight_o     (weight),
+    .shared_o     (shared)
+  );
+
+  // Directed case: module 6 is shared by domains 0 and 1 at weight 2 against
+  // a window budget of 3, and modules 0 and 2 carry weight 2 in one domain
+  // each. Every other weight is 0 and every candidate is enabled.
+  typedef domain_cfg_t [NumDomains-1:0] formal_domain_cfg_t;
+
+  function automatic formal_domain_cfg_t shared_case_cfg();
+    formal_domain_cfg_t cfg;
+    cfg = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      cfg[d].normal   = '{up: 8'd2, down: 8'd2, window_up: 10'd3, window_down: 10'd3};
+      cfg[d].fallback = cfg[d].normal;
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        cfg[d].order[e]        = entry_id_t'(e);
+        cfg[d].entry[e].enable = FormalFloorplan[d][e].valid;
+        if (FormalFloorplan[d][e].valid && d < 2
+            && FormalFloorplan[d][e].module_id inside {module_id_t'(0), module_id_t'(2),
+                                                       module_id_t'(6)}) begin
+          cfg[d].entry[e].weight = weight_t'(2);
+        end
+      end
+    end
+    return cfg;
+  endfunction
+
+  localparam formal_domain_cfg_t SharedCaseCfg = shared_case_cfg();
+
+  always @(posedge clk_i) begin
+    assume (cfg_valid);
+    if (SHARED_CASE) assume (domain_cfg == SharedCaseCfg);
+  end
+
+  // ==========================================================================
+  // Previous-cycle observations
+  // ==========================================================================
+
+  request_t [NumModules-1:0]                 req_q;
+  logic     [NumModules-1:0]                 clk_en_q;
+  logic     [NumModules-1:0]                 grant_q;
+  logic     [NumModules-1:0]                 grant_on_q;
+  logic     [NumModules-1:0]                 wake_q;
+  logic     [NumModules-1:0]                 bypass_q;
+  logic     [NumDomains-1:0]                 freeze_q;
+  sum_t     [NumDomains-1:0]                 step_report_q;
+  logic     [NumModules-1:0][RiseWidth-1:0]  rise_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      req_q         <= '0;
+      clk_en_q      <= '0;
+      grant_q       <= '0;
+      grant_on_q    <= '0;
+      wake_q        <= '0;
+      bypass_q      <= '0;
+      freeze_q      <= '0;
+      step_report_q <= '0;
+      rise_age_q    <= '0;
+    end else begin
+      req_q         <= req;
+      clk_en_q      <= clk_en;
+      grant_q       <= grant;
+      grant_on_q    <= grant_on;
+      wake_q        <= demand | hint;
+      freeze_q      <= freeze;
+      step_report_q <= step_report;
+      for (int unsigned m = 0; m < NumModules; m++) begin
+        bypass_q[m]   <= hint[m] && module_off[m] && !req[m].valid && !in_flight[m];
+        rise_age_q[m] <= !clk_en[m]          ? '0
+                       : (&rise_age_q[m])    ? rise_age_q[m]
+                       : rise_age_q[m] + 1'b1;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Domain steps from the clock enables
+  // ==========================================================================
+
+  logic [NumModules-1:0]                           rise;
+  logic [NumModules-1:0]                           fall;
+  sum_t [NumDomains-1:0]                           step;
+  sum_t [NumDomains-1:0]                           window;
+  sum_t [NumDomains-1:0][WindowLength-2:0]         history_q;
+
+  assign rise = clk_en & ~clk_en_q;
+  assign fall = ~clk_en & clk_en_q;
+
+  always_comb begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      step[d] = '0;
+      for (int unsigned m = 0; m < NumModules; m++) begin
+        if (enabled[m][d] && rise[m]) step[d] = step[d] + sum_t'(weight[m][d]);
+        if (enabled[m][d] && fall[m]) step[d] = step[d] - sum_t'(weight[m][d]);
+      end
+      window[d] = step[d];
+      for (int unsigned i = 0; i < WindowLength - 1; i++) begin
+        window[d] = window[d] + history_q[d][i];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      history_q <= '0;
+    end else begin
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        history_q[d] <= {history_q[d][WindowLength-3:0], step[d]};
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Request shadow
+  // ==========================================================================
+
+  logic [NumModules-1:0]                new_req;
+  logic [NumModules-1:0]                open;
+  logic [NumModules-1:0]                open_on;
+  logic [NumModules-1:0]                dropped;
+  logic [NumModules-1:0][WaitWidth-1:0] wait_cycles;
+  logic [NumModules-1:0]                frozen;
+
+  bdt_formal_shadow #(
+    .NUM_MODULES (NumModules),
+    .WAIT_WIDTH  (WaitWidth)
+  ) u_shadow (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_n),
+    .req_i       (req),
+    .grant_i     (grant),
+    .grant_on_i  (grant_on),
+    .in_flight_i (in_flight),
+    .new_o       (new_req),
+    .open_o      (open),
+    .open_on_o   (open_on),
+    .dropped_o   (dropped),
+    .wait_o      (wait_cycles)
+  );
+
+  always_comb begin
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      frozen[m] = (enabled[m] & freeze_q) != '0;
+    end
+  end
+
+  // Settle time of each module, 0 counting as 1
+  logic [NumModules-1:0][5:0] settle_time;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      settle_time[m] = (module_cfg[m].settle == '0) ? 6'd1 : module_cfg[m].settle;
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  always @(posedge clk_i) begin
+    if (rst_n && !COVER) begin
+
+      // Budget per cycle and per window
+      if (PROPERTY == PropBudget) begin
+        for (int unsigned d = 0; d < NumDomains; d++) begin
+          assert (step[d] <= sum_t'(domain_cfg[d].normal.up));
+          assert (step[d] >= -sum_t'(domain_cfg[d].normal.down));
+          assert (window[d] <= sum_t'(domain_cfg[d].normal.window_up));
+          assert (window[d] >= -sum_t'(domain_cfg[d].normal.window_down));
+        end
+      end
+
+      // Clock enables move only on grants
+      if (PROPERTY == PropEdges) begin
+        for (int unsigned m = 0; m < NumModules; m++) begin
+          assert (!rise[m] || (grant_q[m] && grant_on_q[m]));
+          assert (!fall[m] || (grant_q[m] && !grant_on_q[m]));
+          assert (!(grant_q[m] && grant_on_q[m]) || clk_en[m]);
+          assert (!(grant_q[m] && !grant_on_q[m]) || !clk_en[m]);
+        end
+        assert (sub_clk_en == '0);
+      end
+
+      // Available only after the settle time
+      if (PROPERTY == PropAvailable) begin
+        for (int unsigned m = 0; m < NumModules; m++) begin
+          assert (!available[m] || clk_en[m]);
+          assert (!available[m] || rise_age_q[m] >= RiseWidth'(settle_time[m]));
+        end
+      end
+
+      // Requests neither lost nor granted twice
+      if (PROPERTY == PropRequests) begin
+        for (int unsigned m = 0; m < NumModules; m++) begin
+          assert (!grant[m] || in_flight[m]);
+          assert (!in_flight[m] || frozen[m] || grant[m]);
+          assert (!grant[m] || (open[m] && open_on[m] == grant_on[m])
+                  || (grant_on[m] && bypass_q[m]));
+          assert (!(req_q[m].valid && req_q[m].dir == DirOn) || (grant_q[m] && grant_on_q[m])
+                  || (req[m].valid && req[m].dir == DirOn));
+          assert (!(req_q[m].valid && req_q[m].dir == DirOff) || grant_q[m]
+                  || (req[m].valid && req[m].dir == DirOff) || wake_q[m]);
+        end
+      end
+
+      // Grant latency over the class of the specification
+      if (PROPERTY == PropLatency) begin
+        for (int unsigned m = 0; m < NumModules; m++) begin
+          assert (!((new_req[m] || open[m]) && !grant[m]
+                    && wait_cycles[m] >= WaitWidth'(LatencyBound)));
+          assert (!dropped[m]);
+        end
+      end
+
+      // Step report of the engine against the clock enables
+      if (PROPERTY == PropStep) begin
+        for (int unsigned d = 0; d < NumDomains; d++) begin
+          assert (step_report_q[d] == step[d]);
+        end
+      end
+
+    end
+  end
+
+  // ==========================================================================
+  // Covers
+  // ==========================================================================
+
+  // Shared modules whose weight equals the per-cycle budget in every enabled
+  // domain, and those that also fill the window budget
+  logic [NumModules-1:0] at_up_budget;
+  logic [NumModules-1:0] at_all_up_budgets;
+  logic [NumModules-1:0] wide;
+  logic [NumModules-1:0] granted_q;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      at_up_budget[m]      = shared[m];
+      at_all_up_budgets[m] = shared[m];
+      wide[m]              = $countones(enabled[m]) >= 3;
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        if (enabled[m][d]) begin
+          if (weight[m][d] == '0 || 8'(weight[m][d]) != domain_cfg[d].normal.up) begin
+            at_up_budget[m]      = 1'b0;
+            at_all_up_budgets[m] = 1'b0;
+          end
+          if (10'(weight[m][d]) != domain_cfg[d].normal.window_up) at_all_up_budgets[m] = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Modules available exactly at the end of a settle time of 3 or more, and
+  // OFF requests withdrawn by a wake
+  logic [NumModules-1:0] settled_late;
+  logic [NumModules-1:0] off_withdrawn;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      settled_late[m]  = module_cfg[m].settle >= 6'd3
+                      && rise_age_q[m] == RiseWidth'(module_cfg[m].settle);
+      off_withdrawn[m] = req_q[m].valid && req_q[m].dir == DirOff && !grant_q[m] && !req[m].valid;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) granted_q <= '0;
+    else         granted_q <= granted_q | grant;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_n && COVER) begin
+      if (!LatencyClass) begin
+        cover ((grant & grant_on & at_up_budget) != '0);
+        cover ((grant & grant_on & at_all_up_budgets & wide) != '0);
+        cover ((grant & ~grant_on) != '0);
+        cover ((grant & grant_on & bypass_q & ~open) != '0);
+        cover ((in_flight & frozen & ~grant) != '0);
+        cover ((available & settled_late) != '0);
+        cover (off_withdrawn != '0);
+      end else begin
+        cover (&granted_q);
+        cover ((grant & grant_on & at_all_up_budgets & wide) != '0);
+        cover ((grant & ~grant_on & open & ~open_on) != '0);
+      end
+    end
+  end
+
+endmodule

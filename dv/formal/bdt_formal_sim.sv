@@ -1,0 +1,303 @@
+// ============================================================================
+// bdt_formal_sim.sv : random bench for the formal property checker
+// ============================================================================
+
+module bdt_formal_sim;
+  import bdt_pkg::*;
+
+  localparam int unsigned NumModules    = FormalModules;
+  localparam int unsigned NumDomains    = FormalDomains;
+  localparam int unsigned NumEntries    = FormalEntries;
+  localparam int unsigned Episodes      = 60;
+  localparam int unsigned EpisodeCycles = 400;
+  localparam int unsigned ResetCycles   = 3;
+  localparam int unsigned WatchdogLimit = Episodes * (EpisodeCycles + ResetCycles + 2) + 100;
+
+  // ==========================================================================
+  // Clock, reset and stimulus
+  // ==========================================================================
+
+  logic                         clk;
+  logic                         rst_n;
+  domain_cfg_t [NumDomains-1:0] domain_cfg;
+  age_t                         aging_threshold;
+  module_cfg_t [NumModules-1:0] module_cfg;
+  logic        [NumModules-1:0] demand;
+  logic        [NumModules-1:0] idle;
+  logic        [NumModules-1:0] hint;
+  logic        [NumDomains-1:0] freeze;
+  logic                         latency_class;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ==========================================================================
+  // Design under test
+  // ==========================================================================
+
+  request_t [NumModules-1:0]         req;
+  logic     [NumModules-1:0]         grant;
+  logic     [NumModules-1:0]         grant_on;
+  logic     [NumModules-1:0]         in_flight;
+  logic     [NumModules-1:0]         module_off;
+  logic     [NumModules-1:0]         clk_en;
+  logic     [NumModules-1:0]         available;
+  logic     [0:0][MaxSubEntries-1:0] sub_clk_en;
+  sum_t     [NumDomains-1:0]         step_report;
+  logic                              s2_busy;
+
+  bdt_formal_dut u_dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .domain_cfg_i      (domain_cfg),
+    .aging_threshold_i (aging_threshold),
+    .module_cfg_i      (module_cfg),
+    .demand_i          (demand),
+    .idle_i            (idle),
+    .hint_i            (hint),
+    .freeze_i          (freeze),
+    .req_o             (req),
+    .grant_o           (grant),
+    .grant_on_o        (grant_on),
+    .in_flight_o       (in_flight),
+    .module_off_o      (module_off),
+    .clk_en_o          (clk_en),
+    .available_o       (available),
+    .sub_clk_en_o      (sub_clk_en),
+    .step_o            (step_report),
+    .s2_busy_o         (s2_busy)
+  );
+
+  logic cfg_valid;
+  logic weights_ok;
+  logic modules_ok;
+  logic orders_ok;
+
+  bdt_formal_cfg_check u_cfg_check (
+    .domain_cfg_i (domain_cfg),
+    .weights_ok_o (weights_ok),
+    .modules_ok_o (modules_ok),
+    .orders_ok_o  (orders_ok),
+    .valid_o      (cfg_valid)
+  );
+
+  // ==========================================================================
+  // Random configuration within the commit rules
+  // ==========================================================================
+
+  function automatic int unsigned pick(input int unsigned low, input int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  task automatic draw_config();
+    int unsigned            cap;
+    entry_id_t              swap;
+    logic [NumModules-1:0]  covered;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      domain_cfg[d] = domain_cfg_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      domain_cfg[d].normal.up            = budget_t'(pick(1, 40));
+      domain_cfg[d].normal.down          = budget_t'(pick(1, 40));
+      domain_cfg[d].normal.window_up     = window_budget_t'(pick(1, 80));
+      domain_cfg[d].normal.window_down   = window_budget_t'(pick(1, 80));
+      domain_cfg[d].fallback.up          = budget_t'(pick(1, 40));
+      domain_cfg[d].fallback.down        = budget_t'(pick(1, 40));
+      domain_cfg[d].fallback.window_up   = window_budget_t'(pick(1, 80));
+      domain_cfg[d].fallback.window_down = window_budget_t'(pick(1, 80));
+      cap = 31;
+      if (domain_cfg[d].normal.up < cap)            cap = domain_cfg[d].normal.up;
+      if (domain_cfg[d].normal.down < cap)          cap = domain_cfg[d].normal.down;
+      if (domain_cfg[d].normal.window_up < cap)     cap = domain_cfg[d].normal.window_up;
+      if (domain_cfg[d].normal.window_down < cap)   cap = domain_cfg[d].normal.window_down;
+      if (domain_cfg[d].fallback.up < cap)          cap = domain_cfg[d].fallback.up;
+      if (domain_cfg[d].fallback.down < cap)        cap = domain_cfg[d].fallback.down;
+      if (domain_cfg[d].fallback.window_up < cap)   cap = domain_cfg[d].fallback.window_up;
+      if (domain_cfg[d].fallback.window_down < cap) cap = domain_cfg[d].fallback.window_down;
+      // One weight in four sits exactly at the cap.
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        domain_cfg[d].entry[e].weight = weight_t'(($urandom % 4 == 0) ? cap : pick(0, cap));
+        domain_cfg[d].entry[e].enable = ($urandom % 4) != 0;
+      end
+      for (int unsigned p = 0; p < NumEntries; p++) domain_cfg[d].order[p] = entry_id_t'(p);
+      for (int unsigned p = NumEntries - 1; p > 0; p--) begin
+        int unsigned q;
+        q                       = pick(0, p);
+        swap                    = domain_cfg[d].order[p];
+        domain_cfg[d].order[p]  = domain_cfg[d].order[q];
+        domain_cfg[d].order[q]  = swap;
+      end
+    end
+
+    // Give every module at least one enabled entry
+    covered = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (FormalFloorplan[d][e].valid && domain_cfg[d].entry[e].enable) begin
+          covered[FormalFloorplan[d][e].module_id] = 1'b1;
+        end
+      end
+    end
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (FormalFloorplan[d][e].valid && !covered[FormalFloorplan[d][e].module_id]) begin
+          domain_cfg[d].entry[e].enable = 1'b1;
+          covered[FormalFloorplan[d][e].module_id] = 1'b1;
+        end
+      end
+    end
+
+    aging_threshold = age_t'(($urandom % 2 == 0) ? pick(0, 24) : pick(0, 255));
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      module_cfg[m]        = module_cfg_t'($urandom);
+      module_cfg[m].settle = 6'(($urandom % 4 == 0) ? pick(0, 63) : pick(0, 6));
+    end
+  endtask
+
+  // ==========================================================================
+  // Per-cycle stimulus
+  // ==========================================================================
+
+  // Rates are out of 16 and drawn per episode.
+  int unsigned           demand_rate;
+  int unsigned           idle_rate;
+  int unsigned           hint_rate;
+  int unsigned           freeze_rate;
+  logic [NumModules-1:0] requested;
+
+  task automatic drive_cycle();
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      demand[m] = ($urandom % 16) < demand_rate;
+      idle[m]   = ($urandom % 16) < idle_rate;
+      hint[m]   = ($urandom % 16) < hint_rate;
+    end
+    for (int unsigned d = 0; d < NumDomains; d++) freeze[d] = ($urandom % 16) < freeze_rate;
+
+    // The latency class: no freeze, one request per module, never withdrawn.
+    // An ON request seen in the cycle of its own bypass grant does not count.
+    if (latency_class) begin
+      for (int unsigned m = 0; m < NumModules; m++) begin
+        if (req[m].valid && !(req[m].dir == DirOn && grant[m] && grant_on[m])) requested[m] = 1'b1;
+        if (requested[m]) begin
+          demand[m] = 1'b0;
+          idle[m]   = 1'b0;
+          hint[m]   = 1'b0;
+        end
+      end
+      freeze = '0;
+    end
+  endtask
+
+  // ==========================================================================
+  // Activity counts
+  // ==========================================================================
+
+  int unsigned on_grants;
+  int unsigned off_grants;
+  int unsigned class_requests;
+  int unsigned cycles;
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    if (rst_n) begin
+      for (int unsigned m = 0; m < NumModules; m++) begin
+        if (grant[m] && grant_on[m])  on_grants  <= on_grants + 1;
+        if (grant[m] && !grant_on[m]) off_grants <= off_grants + 1;
+      end
+    end
+    if (cycles > WatchdogLimit) begin
+      $display("TEST FAILED: watchdog");
+      $fatal(1);
+    end
+  end
+
+  // ==========================================================================
+  // Test
+  // ==========================================================================
+
+  string       test_name;
+  int unsigned seed;
+
+  initial begin
+    cycles         = 0;
+    on_grants      = 0;
+    off_grants     = 0;
+    class_requests = 0;
+    rst_n          = 1'b0;
+    demand         = '0;
+    idle           = '0;
+    hint           = '0;
+    freeze         = '0;
+    latency_class  = 1'b0;
+    domain_cfg     = '0;
+    module_cfg     = '0;
+    aging_threshold = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (test_name != "props") begin
+      $display("TEST FAILED: unknown test '%s'", test_name);
+      $fatal(1);
+    end
+    void'($urandom(seed));
+
+    for (int unsigned episode = 0; episode < Episodes; episode++) begin
+      @(negedge clk);
+      rst_n         = 1'b0;
+      latency_class = episode % 2 == 1;
+      requested     = '0;
+      draw_config();
+      demand_rate   = pick(1, 8);
+      idle_rate     = pick(0, 8);
+      hint_rate     = pick(0, 3);
+      freeze_rate   = latency_class ? 0 : pick(0, 2);
+      demand        = '0;
+      idle          = '0;
+      hint          = '0;
+      freeze        = '0;
+      #0;
+      if (!cfg_valid) begin
+        $display("TEST FAILED: drawn configuration breaks the commit rules");
+        $fatal(1);
+      end
+      repeat (ResetCycles) @(negedge clk);
+      rst_n = 1'b1;
+      for (int unsigned c = 0; c < EpisodeCycles; c++) begin
+        drive_cycle();
+        @(negedge clk);
+      end
+      if (latency_class) class_requests += $countones(requested);
+    end
+
+    $display("formal_sim: %0d ON grants, %0d OFF grants, %0d requests in the latency class",
+             on_grants, off_grants, class_requests);
+    if (on_grants == 0 || off_grants == 0 || class_requests == 0) begin
+      $display("TEST FAILED: no traffic through the checker");
+      $fatal(1);
+    end
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
+
+// ============================================================================
+// Checker
+// ============================================================================
+
+bind bdt_formal_sim bdt_formal_checker u_checker (
+  .clk_i           (clk),
+  .rst_ni          (rst_n),
+  .domain_cfg_i    (domain_cfg),
+  .module_cfg_i    (module_cfg),
+  .latency_class_i (latency_class),
+  .demand_i        (demand),
+  .hint_i          (hint),
+  .freeze_i        (freeze),
+  .req_i           (req),
+  .grant_i         (grant),
+  .grant_on_i      (grant_on),
+  .in_flight_i     (in_flight),
+  .module_off_i    (module_off),
+  .clk_en_i        (clk_en),
+  .available_i     (available),
+  .sub_clk_en_i    (sub_clk_en),
+  .step_i          (step_report)
+);

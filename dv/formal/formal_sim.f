@@ -1,0 +1,16 @@
++incdir+rtl
+rtl/bdt_pkg.sv
+rtl/bdt_gate_fsm.sv
+rtl/bdt_avail.sv
+rtl/bdt_adm_queue.sv
+rtl/bdt_adm_window.sv
+rtl/bdt_adm_grant.sv
+rtl/bdt_adm_aging.sv
+rtl/bdt_adm_bypass.sv
+rtl/bdt_admission.sv
+dv/formal/bdt_formal_dut.sv
+dv/formal/bdt_formal_membership.sv
+dv/formal/bdt_formal_cfg_check.sv
+dv/formal/bdt_formal_shadow.sv
+dv/formal/bdt_formal_checker.sv
+dv/formal/bdt_formal_sim.sv
