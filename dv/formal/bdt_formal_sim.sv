@@ -11,6 +11,7 @@ module bdt_formal_sim;
   localparam int unsigned Episodes      = 60;
   localparam int unsigned EpisodeCycles = 400;
   localparam int unsigned ResetCycles   = 3;
+  localparam int unsigned CaseCycles    = 60;
   localparam int unsigned WatchdogLimit = Episodes * (EpisodeCycles + ResetCycles + 2) + 100;
 
   // ==========================================================================
@@ -213,31 +214,11 @@ module bdt_formal_sim;
   // Test
   // ==========================================================================
 
-  string       test_name;
-  int unsigned seed;
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
 
-  initial begin
-    cycles         = 0;
-    on_grants      = 0;
-    off_grants     = 0;
-    class_requests = 0;
-    rst_n          = 1'b0;
-    demand         = '0;
-    idle           = '0;
-    hint           = '0;
-    freeze         = '0;
-    latency_class  = 1'b0;
-    domain_cfg     = '0;
-    module_cfg     = '0;
-    aging_threshold = '0;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "";
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (test_name != "props") begin
-      $display("TEST FAILED: unknown test '%s'", test_name);
-      $fatal(1);
-    end
-    void'($urandom(seed));
-
+  task automatic run_props();
     for (int unsigned episode = 0; episode < Episodes; episode++) begin
       @(negedge clk);
       rst_n         = 1'b0;
@@ -272,6 +253,77 @@ module bdt_formal_sim;
       $display("TEST FAILED: no traffic through the checker");
       $fatal(1);
     end
+  endtask
+
+  // Module 6 is shared by domains 0 and 1 at weight 2 against a window
+  // budget of 3, module 0 fills the window of domain 0 first. Cycle 1 is the
+  // first cycle after reset.
+  task automatic run_shared_case();
+    logic granted;
+    domain_cfg = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      domain_cfg[d].normal   = '{up: 8'd2, down: 8'd2, window_up: 10'd3, window_down: 10'd3};
+      domain_cfg[d].fallback = domain_cfg[d].normal;
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        domain_cfg[d].order[e]        = entry_id_t'(e);
+        domain_cfg[d].entry[e].enable = FormalFloorplan[d][e].valid;
+        if (FormalFloorplan[d][e].valid && d < 2
+            && FormalFloorplan[d][e].module_id inside {module_id_t'(0), module_id_t'(2),
+                                                       module_id_t'(6)}) begin
+          domain_cfg[d].entry[e].weight = weight_t'(2);
+        end
+      end
+    end
+    aging_threshold = age_t'(4);
+    module_cfg      = '0;
+    latency_class   = 1'b1;
+    granted         = 1'b0;
+    repeat (ResetCycles) @(negedge clk);
+    rst_n = 1'b1;
+    for (int unsigned c = 1; c <= CaseCycles; c++) begin
+      demand    = '0;
+      demand[0] = c == 1;
+      demand[6] = c == 2;
+      @(posedge clk);
+      $display("cycle %0d: grants %b, denied in domain 0: %0d, in domain 1: %0d", c, grant,
+               u_dut.u_admission.denied_o[0], u_dut.u_admission.denied_o[1]);
+      if (grant[6]) granted = 1'b1;
+      @(negedge clk);
+    end
+    if (!granted) begin
+      $display("TEST FAILED: module 6 not granted in %0d cycles", CaseCycles);
+      $fatal(1);
+    end
+  endtask
+
+  string       test_name;
+  int unsigned seed;
+
+  initial begin
+    cycles          = 0;
+    on_grants       = 0;
+    off_grants      = 0;
+    class_requests  = 0;
+    rst_n           = 1'b0;
+    demand          = '0;
+    idle            = '0;
+    hint            = '0;
+    freeze          = '0;
+    latency_class   = 1'b0;
+    domain_cfg      = '0;
+    module_cfg      = '0;
+    aging_threshold = '0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    case (test_name)
+      "props":       run_props();
+      "shared_case": run_shared_case();
+      default: begin
+        $display("TEST FAILED: unknown test '%s'", test_name);
+        $fatal(1);
+      end
+    endcase
     $display("TEST PASSED");
     $finish;
   end
