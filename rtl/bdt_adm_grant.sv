@@ -67,11 +67,17 @@ module bdt_adm_grant
     grant     = in_flight & ~frozen_i;
   end
 
+  logic [NUM_MODULES-1:0] grant_on;
+  logic [NUM_MODULES-1:0] grant_off;
+
   always_comb begin
     for (int unsigned m = 0; m < NUM_MODULES; m++) begin
-      grant_on_o[m] = grant[m] && (dir_q[m] == DirOn);
+      grant_on[m]  = grant[m] && (dir_q[m] == DirOn);
+      grant_off[m] = grant[m] && (dir_q[m] == DirOff);
     end
   end
+
+  assign grant_on_o  = grant_on;
 
   assign grant_o     = grant;
   assign in_flight_o = in_flight;
@@ -81,21 +87,26 @@ module bdt_adm_grant
   // Exact steps
   // ==========================================================================
 
+  // Unsigned sums of the ON and OFF weights avoid negating each weight. The
+  // weights are masked rather than added under a condition, so each sum is
+  // one multi-operand adder.
   always_comb begin
+    sum_t on_weight;
+    sum_t off_weight;
     sum_t weight;
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
-      step_o[d] = '0;
+      on_weight  = '0;
+      off_weight = '0;
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
         if (FLOORPLAN[d][e].valid && int'(FLOORPLAN[d][e].module_id) < NUM_MODULES) begin
           weight = sum_t'(domain_cfg_i[d].entry[e].weight);
-          if (!candidate_i[d][e] || !grant[int'(FLOORPLAN[d][e].module_id)]) begin
-            weight = '0;
-          end else if (dir_q[int'(FLOORPLAN[d][e].module_id)] == DirOff) begin
-            weight = -weight;
-          end
-          step_o[d] = step_o[d] + weight;
+          on_weight  = on_weight
+                     + ((candidate_i[d][e] && grant_on[int'(FLOORPLAN[d][e].module_id)]) ? weight : '0);
+          off_weight = off_weight
+                     + ((candidate_i[d][e] && grant_off[int'(FLOORPLAN[d][e].module_id)]) ? weight : '0);
         end
       end
+      step_o[d] = on_weight - off_weight;
     end
   end
 
@@ -105,7 +116,7 @@ module bdt_adm_grant
 
   `BDT_ASSERT(NoGrantWhenFrozen, (grant & frozen_i) == '0)
   `BDT_ASSERT(GrantOnlyInFlight, (grant & ~in_flight) == '0)
-  `BDT_ASSERT(GrantOnImpliesGrant, (grant_on_o & ~grant) == '0)
+  `BDT_ASSERT(GrantOnImpliesGrant, (grant_on & ~grant) == '0)
   `BDT_ASSERT(BusyWhenInFlight, in_flight == '0 || busy_o)
 
 endmodule

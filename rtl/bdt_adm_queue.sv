@@ -27,7 +27,7 @@ module bdt_adm_queue
     input  sum_t                          min_suffix_i,
     input  logic        [NUM_ENTRIES-1:0] bypass_i,
     output logic        [NUM_ENTRIES-1:0] accept_o,
-    output sum_t                          upper_suffix_o,
+    output sum_t        [            1:0] upper_accepted_o,
     output logic                          urgent_o,
     output logic                          requested_o,
     output logic                          accepted_o,
@@ -45,26 +45,40 @@ module bdt_adm_queue
 
   localparam scan_sum_t ScanZero = '0;
 
+  // Carry-save pairs are kept at the width of a window sum, so every check
+  // is exact modulo 2**SumWidth without clamping the rooms.
+  typedef sum_t [1:0] sum_pair_t;
+
+  localparam int unsigned CsaSlots = (NUM_ENTRIES < 2) ? 2 : NUM_ENTRIES;
+
   `BDT_ASSERT_INIT(QueueEntriesFit, NUM_ENTRIES >= 1 && NUM_ENTRIES <= MaxEntries)
 
   // ==========================================================================
   // Registers
   // ==========================================================================
 
+  // accept_dir_q keeps the direction each entry was accepted in, so the
+  // bounds of the last acceptance are rebuilt from registers.
   logic [NUM_ENTRIES-1:0] accept_q, accept_d;
-  scan_sum_t upper_bound_q, upper_bound_d;
-  scan_sum_t lower_bound_q, lower_bound_d;
+  dir_e [NUM_ENTRIES-1:0] accept_dir_q, accept_dir_d;
   entry_id_t head_certain_q, head_certain_d;
   entry_id_t head_shared_q, head_shared_d;
 
+  // Copies of the queue positions and entry classes, loaded every cycle,
+  // keep the configuration decode off the scan path.
+  entry_id_t [NUM_ENTRIES-1:0]                  position_q;
+  logic      [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] position_le_q;
+  logic      [NUM_ENTRIES-1:0]                  shared_q;
+  logic      [NUM_ENTRIES-1:0]                  candidate_q;
+
   // ==========================================================================
-  // Pending and visited entries
+  // Pending entries
   // ==========================================================================
 
-  logic [NUM_ENTRIES-1:0] requested;
-  logic [NUM_ENTRIES-1:0] pending;
-  logic [NUM_ENTRIES-1:0] visit;
-  logic                   urgent;
+  logic      [NUM_ENTRIES-1:0]                  requested;
+  logic      [NUM_ENTRIES-1:0]                  pending;
+  logic      [NUM_ENTRIES-1:0]                  urgent_entry;
+  logic                                         urgent;
 
   always_comb begin
     for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
@@ -73,207 +87,287 @@ module bdt_adm_queue
     end
   end
 
-  // An urgent module's domain scans that entry alone.
-  assign urgent = |(candidate_i & urgent_i);
-  assign visit  = urgent ? (pending & urgent_i) : pending;
+  assign urgent_entry = candidate_i & urgent_i;
+  assign urgent       = |urgent_entry;
 
   // ==========================================================================
   // Scan order
   // ==========================================================================
 
-  entry_id_t [NUM_ENTRIES-1:0] position;
-  entry_id_t [NUM_ENTRIES-1:0] next_position;
+  // Positions decoded from the live configuration only load the copies and
+  // detect a change. A cycle whose order, classes or candidates differ from
+  // the copies accepts nothing, like a held cycle, so neither the copies nor
+  // an urgency taken under an older set are ever used.
+  entry_id_t [NUM_ENTRIES-1:0]                  position;
+  logic      [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] position_le;
+  entry_id_t [NUM_ENTRIES-1:0]                  next_position;
+  logic      [NUM_ENTRIES-1:0]                  wrap_certain;
+  logic      [NUM_ENTRIES-1:0]                  wrap_shared;
+  logic                                         order_changed;
 
-  // Inverse of the queue order
   always_comb begin
     for (int unsigned x = 0; x < NUM_ENTRIES; x++) begin
       position[x] = '0;
       for (int unsigned p = 0; p < NUM_ENTRIES; p++) begin
         position[x] |= (cfg_i.order[p] == entry_id_t'(x)) ? entry_id_t'(p) : '0;
       end
-      next_position[x] = (position[x] == entry_id_t'(NUM_ENTRIES - 1)) ? '0 : position[x] + 1'b1;
+    end
+    for (int unsigned a = 0; a < NUM_ENTRIES; a++) begin
+      for (int unsigned b = 0; b < NUM_ENTRIES; b++) begin
+        position_le[a][b] = position[a] <= position[b];
+      end
+    end
+    for (int unsigned x = 0; x < NUM_ENTRIES; x++) begin
+      next_position[x] = (position_q[x] == entry_id_t'(NUM_ENTRIES - 1)) ? '0
+                                                                         : position_q[x] + 1'b1;
+      wrap_certain[x] = position_q[x] < head_certain_q;
+      wrap_shared[x] = position_q[x] < head_shared_q;
     end
   end
 
-  // certain_le[a][b]: entry a is scanned no later than entry b within the
-  // certain group; positions below the head are wrapped behind the others.
-  logic [NUM_ENTRIES-1:0] wrap_certain;
-  logic [NUM_ENTRIES-1:0] wrap_shared;
+  assign order_changed = (position != position_q) || (shared_i != shared_q)
+                      || (candidate_i != candidate_q);
+
+  // ahead_of[i][j]: entry j is scanned no later than entry i. Within a group,
+  // positions below the head are wrapped behind the others.
   logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] certain_le;
   logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] shared_le;
   logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] ahead_of;
 
   always_comb begin
-    for (int unsigned x = 0; x < NUM_ENTRIES; x++) begin
-      wrap_certain[x] = position[x] < head_certain_q;
-      wrap_shared[x]  = position[x] < head_shared_q;
-    end
     for (int unsigned a = 0; a < NUM_ENTRIES; a++) begin
       for (int unsigned b = 0; b < NUM_ENTRIES; b++) begin
-        certain_le[a][b] = (wrap_certain[a] == wrap_certain[b]) ? (position[a] <= position[b])
+        certain_le[a][b] = (wrap_certain[a] == wrap_certain[b]) ? position_le_q[a][b]
                                                                 : wrap_certain[b];
-        shared_le[a][b]  = (wrap_shared[a] == wrap_shared[b]) ? (position[a] <= position[b])
-                                                              : wrap_shared[b];
+        shared_le[a][b] = (wrap_shared[a] == wrap_shared[b]) ? position_le_q[a][b] : wrap_shared[b];
       end
     end
-    // ahead_of[i][j]: entry j is scanned no later than entry i
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
       for (int unsigned j = 0; j < NUM_ENTRIES; j++) begin
-        ahead_of[i][j] = shared_i[i] ? (!shared_i[j] || shared_le[j][i])
-                                     : (!shared_i[j] && certain_le[j][i]);
+        ahead_of[i][j] = shared_q[i] ? (!shared_q[j] || shared_le[j][i])
+                                     : (!shared_q[j] && certain_le[j][i]);
       end
     end
   end
 
   // ==========================================================================
-  // Contributions and scan sums
+  // Contributions
   // ==========================================================================
 
+  function automatic scan_sum_t upper_part(input logic on, input logic shared,
+                                           input scan_sum_t weight);
+    if (on) return weight;
+    return shared ? ScanZero : -weight;
+  endfunction
+
+  function automatic scan_sum_t lower_part(input logic on, input logic shared,
+                                           input scan_sum_t weight);
+    if (!on) return -weight;
+    return shared ? ScanZero : weight;
+  endfunction
+
   scan_sum_t [NUM_ENTRIES-1:0] weight;
+  scan_sum_t [NUM_ENTRIES-1:0] negative_weight;
+  logic      [NUM_ENTRIES-1:0] upper_plus;
+  logic      [NUM_ENTRIES-1:0] upper_minus;
+  logic      [NUM_ENTRIES-1:0] lower_plus;
+  logic      [NUM_ENTRIES-1:0] lower_minus;
   scan_sum_t [NUM_ENTRIES-1:0] upper_step;
   scan_sum_t [NUM_ENTRIES-1:0] lower_step;
-  scan_sum_t [NUM_ENTRIES-1:0] upper_sum;
-  scan_sum_t [NUM_ENTRIES-1:0] lower_sum;
-  scan_sum_t                   upper_total;
-  scan_sum_t                   lower_total;
+
+  // Each step is +w, -w or zero; the selects are one-hot and -w comes from
+  // the configuration, so a masked step is one AND-OR deep.
+  always_comb begin
+    logic on;
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      on = req_i[e].dir == DirOn;
+      weight[e] = scan_sum_t'(cfg_i.entry[e].weight);
+      negative_weight[e] = -weight[e];
+      upper_plus[e] = pending[e] && on;
+      upper_minus[e] = pending[e] && !on && !shared_q[e];
+      lower_plus[e] = pending[e] && on && !shared_q[e];
+      lower_minus[e] = pending[e] && !on;
+      upper_step[e]      = ({ScanWidth{upper_plus[e]}} & weight[e])
+                         | ({ScanWidth{upper_minus[e]}} & negative_weight[e]);
+      lower_step[e]      = ({ScanWidth{lower_plus[e]}} & weight[e])
+                         | ({ScanWidth{lower_minus[e]}} & negative_weight[e]);
+    end
+  end
+
+  // ==========================================================================
+  // Carry-save reduction
+  // ==========================================================================
+
+  function automatic sum_pair_t reduce(input sum_t [NUM_ENTRIES-1:0] operand);
+    sum_t        [CsaSlots-1:0] level;
+    sum_t        [CsaSlots-1:0] reduced;
+    int unsigned                count;
+    level = '0;
+    for (int unsigned j = 0; j < NUM_ENTRIES; j++) level[j] = operand[j];
+    count = NUM_ENTRIES;
+    while (count > 2) begin
+      reduced = '0;
+      for (int unsigned g = 0; g < CsaSlots / 3; g++) begin
+        if (3 * g + 2 < count) begin
+          reduced[2*g] = level[3*g] ^ level[3*g+1] ^ level[3*g+2];
+          reduced[2*g+1] = ((level[3*g] & level[3*g+1]) | (level[3*g] & level[3*g+2])
+                           | (level[3*g+1] & level[3*g+2])) << 1;
+        end
+      end
+      for (int unsigned r = 0; r < 2; r++) begin
+        if (3 * (count / 3) + r < count) reduced[2*(count/3)+r] = level[3*(count/3)+r];
+      end
+      level = reduced;
+      count = 2 * (count / 3) + count % 3;
+    end
+    return {level[1], level[0]};
+  endfunction
+
+  // ==========================================================================
+  // Bounds of the step in S2
+  // ==========================================================================
+
+  // BU and BL of the last acceptance are summed from the accept registers.
+  // An acceptance by the bypass is an ON step, which gives BU = +w, BL = 0.
+  sum_pair_t upper_accepted;
+  sum_pair_t lower_accepted;
+  sum_t      upper_bound;
+  sum_t      lower_bound;
+
+  always_comb begin
+    sum_t [NUM_ENTRIES-1:0] upper_operand;
+    sum_t [NUM_ENTRIES-1:0] lower_operand;
+    sum_t                   upper_value;
+    sum_t                   lower_value;
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      upper_operand[e] = accept_q[e] ?
+          sum_t'(upper_part(accept_dir_q[e] == DirOn, shared_q[e], weight[e])) : '0;
+      lower_operand[e] = accept_q[e] ?
+          sum_t'(lower_part(accept_dir_q[e] == DirOn, shared_q[e], weight[e])) : '0;
+    end
+    upper_accepted = reduce(upper_operand);
+    lower_accepted = reduce(lower_operand);
+    upper_value    = upper_accepted[0] + upper_accepted[1];
+    lower_value    = lower_accepted[0] + lower_accepted[1];
+    upper_bound    = (upper_value > sum_t'(0)) ? upper_value : '0;
+    lower_bound    = (lower_value < sum_t'(0)) ? lower_value : '0;
+  end
+
+  // ==========================================================================
+  // Rooms
+  // ==========================================================================
+
+  // U + maxE + max(A, 0) <= window_up splits into U + maxE <= window_up and
+  // U + maxE + A <= window_up, so the accepted sum A joins the final adder
+  // instead of waiting for a clamp. The first room also carries the
+  // per-cycle budget; the lower side mirrors this.
+  budget_set_t budget;
+  sum_t        upper_window;
+  sum_t        lower_window;
+  sum_t        upper_room;
+  sum_t        lower_room;
+
+  always_comb begin
+    budget       = fallback_i ? cfg_i.fallback : cfg_i.normal;
+    upper_window = sum_t'(budget.window_up) - max_suffix_i;
+    lower_window = -sum_t'(budget.window_down) - min_suffix_i;
+    upper_room   = (upper_window < sum_t'(budget.up)) ? upper_window : sum_t'(budget.up);
+    lower_room   = (lower_window > -sum_t'(budget.down)) ? lower_window : -sum_t'(budget.down);
+  end
+
+  // ==========================================================================
+  // Scan sums
+  // ==========================================================================
+
+  // The rooms and the accepted pairs join only the final adder of each
+  // check, after the tree of the entry's own masked steps.
+  sum_pair_t [NUM_ENTRIES-1:0] upper_pair;
+  sum_pair_t [NUM_ENTRIES-1:0] lower_pair;
+  logic      [NUM_ENTRIES-1:0] over;
+
+  always_comb begin
+    sum_t      [NUM_ENTRIES-1:0] upper_operand;
+    sum_t      [NUM_ENTRIES-1:0] lower_operand;
+    scan_sum_t                   upper_masked;
+    scan_sum_t                   lower_masked;
+    sum_t                        upper_slack;
+    sum_t                        upper_slack_window;
+    sum_t                        lower_slack;
+    sum_t                        lower_slack_window;
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      for (int unsigned j = 0; j < NUM_ENTRIES; j++) begin
+        upper_masked     = ({ScanWidth{ahead_of[i][j] && upper_plus[j]}} & weight[j])
+                         | ({ScanWidth{ahead_of[i][j] && upper_minus[j]}} & negative_weight[j]);
+        lower_masked     = ({ScanWidth{ahead_of[i][j] && lower_plus[j]}} & weight[j])
+                         | ({ScanWidth{ahead_of[i][j] && lower_minus[j]}} & negative_weight[j]);
+        upper_operand[j] = sum_t'(upper_masked);
+        lower_operand[j] = sum_t'(lower_masked);
+      end
+      upper_pair[i] = reduce(upper_operand);
+      lower_pair[i] = reduce(lower_operand);
+      upper_slack = upper_room - upper_pair[i][0] - upper_pair[i][1];
+      upper_slack_window = upper_window - upper_pair[i][0] - upper_pair[i][1]
+                         - upper_accepted[0] - upper_accepted[1];
+      lower_slack = lower_pair[i][0] + lower_pair[i][1] - lower_room;
+      lower_slack_window = lower_pair[i][0] + lower_pair[i][1]
+                         + lower_accepted[0] + lower_accepted[1] - lower_window;
+      over[i]            = upper_slack[SumWidth-1] || upper_slack_window[SumWidth-1]
+                        || lower_slack[SumWidth-1] || lower_slack_window[SumWidth-1];
+    end
+  end
+
+  // ==========================================================================
+  // First failure
+  // ==========================================================================
+
+  logic [NUM_ENTRIES-1:0][NUM_ENTRIES-1:0] pending_ahead;
+  logic [NUM_ENTRIES-1:0]                  failed_ahead;
+  logic [NUM_ENTRIES-1:0]                  stop;
+  logic [NUM_ENTRIES-1:0]                  accept_normal;
+  logic [NUM_ENTRIES-1:0]                  accept_scan;
+  logic                                    scan_enable;
+
+  assign scan_enable = !frozen_i && !hold_i && !order_changed;
+
+  // The masks come from the order and the pending bits, ahead of the sums.
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      for (int unsigned j = 0; j < NUM_ENTRIES; j++) begin
+        pending_ahead[i][j] = (j != i) && ahead_of[i][j] && pending[j];
+      end
+      failed_ahead[i]  = |(pending_ahead[i] & over);
+      stop[i]          = pending[i] && over[i] && !failed_ahead[i];
+      accept_normal[i] = pending[i] && !over[i] && !failed_ahead[i];
+    end
+  end
+
+  // ==========================================================================
+  // Urgent scan
+  // ==========================================================================
+
+  // The urgent entry is checked alone, in parallel with the full scan.
+  scan_sum_t urgent_upper;
+  scan_sum_t urgent_lower;
+  logic      urgent_pass;
+
+  always_comb begin
+    urgent_upper = ScanZero;
+    urgent_lower = ScanZero;
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      urgent_upper |= urgent_entry[e] ? upper_step[e] : ScanZero;
+      urgent_lower |= urgent_entry[e] ? lower_step[e] : ScanZero;
+    end
+    urgent_pass = (sum_t'(urgent_upper) <= upper_room)
+               && (sum_t'(urgent_upper) + upper_accepted[0] + upper_accepted[1] <= upper_window)
+               && (sum_t'(urgent_lower) >= lower_room)
+               && (sum_t'(urgent_lower) + lower_accepted[0] + lower_accepted[1] >= lower_window);
+  end
 
   always_comb begin
     for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
-      weight[e] = scan_sum_t'(cfg_i.entry[e].weight);
-      if (!visit[e]) begin
-        upper_step[e] = ScanZero;
-        lower_step[e] = ScanZero;
-      end else if (req_i[e].dir == DirOn) begin
-        upper_step[e] = weight[e];
-        lower_step[e] = shared_i[e] ? ScanZero : weight[e];
-      end else begin
-        upper_step[e] = shared_i[e] ? ScanZero : -weight[e];
-        lower_step[e] = -weight[e];
-      end
-    end
-  end
-
-  // Every sum is one masked multi-operand addition, so the adders form a
-  // single carry-save tree per entry rather than a chain across entries.
-  // Entries outside the floorplan have no candidate and add zero.
-  always_comb begin
-    upper_total = ScanZero;
-    lower_total = ScanZero;
-    for (int unsigned j = 0; j < NUM_ENTRIES; j++) begin
-      upper_total = upper_total + upper_step[j];
-      lower_total = lower_total + lower_step[j];
-    end
-    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      upper_sum[i] = ScanZero;
-      lower_sum[i] = ScanZero;
-      for (int unsigned j = 0; j < NUM_ENTRIES; j++) begin
-        upper_sum[i] = upper_sum[i] + (ahead_of[i][j] ? upper_step[j] : ScanZero);
-        lower_sum[i] = lower_sum[i] + (ahead_of[i][j] ? lower_step[j] : ScanZero);
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Headroom
-  // ==========================================================================
-
-  budget_set_t budget;
-  sum_t        upper_suffix;
-  sum_t        lower_suffix;
-  sum_t        step_up_limit;
-  sum_t        step_down_limit;
-  sum_t        window_up_limit;
-  sum_t        window_down_limit;
-
-  always_comb begin
-    budget            = fallback_i ? cfg_i.fallback : cfg_i.normal;
-    upper_suffix      = sum_t'(upper_bound_q) + max_suffix_i;
-    lower_suffix      = sum_t'(lower_bound_q) + min_suffix_i;
-    step_up_limit     = sum_t'(budget.up);
-    step_down_limit   = -sum_t'(budget.down);
-    window_up_limit   = sum_t'(budget.window_up) - upper_suffix;
-    window_down_limit = -sum_t'(budget.window_down) - lower_suffix;
-  end
-
-  // ==========================================================================
-  // Checks and first failure
-  // ==========================================================================
-
-  logic [NUM_ENTRIES-1:0] pass;
-  logic [NUM_ENTRIES-1:0] fail;
-  logic [NUM_ENTRIES-1:0] blocked;
-  logic [NUM_ENTRIES-1:0] stop;
-  logic [NUM_ENTRIES-1:0] accept_scan;
-  logic                   scan_enable;
-
-  assign scan_enable = !frozen_i && !hold_i;
-
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      pass[i] = (sum_t'(upper_sum[i]) <= step_up_limit)
-             && (sum_t'(upper_sum[i]) <= window_up_limit)
-             && (sum_t'(lower_sum[i]) >= step_down_limit)
-             && (sum_t'(lower_sum[i]) >= window_down_limit);
-      fail[i] = visit[i] && !pass[i];
-    end
-    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      blocked[i] = 1'b0;
-      for (int unsigned j = 0; j < NUM_ENTRIES; j++) begin
-        if (j != i) blocked[i] |= ahead_of[i][j] && fail[j];
-      end
-      stop[i]        = fail[i] && !blocked[i];
-      accept_scan[i] = scan_enable && visit[i] && pass[i] && !blocked[i];
-    end
-  end
-
-  // ==========================================================================
-  // Accepted bounds
-  // ==========================================================================
-
-  scan_sum_t upper_stop;
-  scan_sum_t lower_stop;
-  scan_sum_t upper_accepted;
-  scan_sum_t lower_accepted;
-  scan_sum_t bypass_weight;
-  logic      any_stop;
-  logic      any_bypass;
-
-  // Everything scanned before the stop entry was accepted.
-  always_comb begin
-    upper_stop    = ScanZero;
-    lower_stop    = ScanZero;
-    bypass_weight = ScanZero;
-    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      upper_stop |= stop[i] ? (upper_sum[i] - upper_step[i]) : ScanZero;
-      lower_stop |= stop[i] ? (lower_sum[i] - lower_step[i]) : ScanZero;
-      bypass_weight |= bypass_i[i] ? weight[i] : ScanZero;
-    end
-  end
-
-  assign any_stop   = |stop;
-  assign any_bypass = |bypass_i;
-
-  always_comb begin
-    if (!scan_enable) begin
-      upper_accepted = ScanZero;
-      lower_accepted = ScanZero;
-    end else if (any_stop) begin
-      upper_accepted = upper_stop;
-      lower_accepted = lower_stop;
-    end else begin
-      upper_accepted = upper_total;
-      lower_accepted = lower_total;
-    end
-  end
-
-  // Bounds widened to contain zero; a bypass entry is alone in its domain.
-  always_comb begin
-    if (any_bypass) begin
-      upper_bound_d = bypass_weight;
-      lower_bound_d = ScanZero;
-    end else begin
-      upper_bound_d = (upper_accepted < ScanZero) ? ScanZero : upper_accepted;
-      lower_bound_d = (lower_accepted > ScanZero) ? ScanZero : lower_accepted;
+      accept_scan[e] = scan_enable && (urgent ? (urgent_entry[e] && pending[e] && urgent_pass)
+                                              : accept_normal[e]);
+      accept_dir_d[e] = bypass_i[e] ? DirOn : req_i[e].dir;
     end
   end
 
@@ -285,60 +379,58 @@ module bdt_adm_queue
 
   logic      [NUM_ENTRIES-1:0] last_certain;
   logic      [NUM_ENTRIES-1:0] last_shared;
-  entry_id_t                   stop_position;
   entry_id_t                   certain_after;
   entry_id_t                   shared_after;
-  logic                        stop_certain;
-  logic                        stop_shared;
   logic                        any_certain;
   logic                        any_shared;
   logic                        head_update;
 
-  // Last visited entry of each group, known before the checks settle
+  // Last pending entry of each group, known before the checks settle
   always_comb begin
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      last_certain[i] = visit[i] && !shared_i[i];
-      last_shared[i]  = visit[i] && shared_i[i];
+      last_certain[i] = pending[i] && !shared_q[i];
+      last_shared[i]  = pending[i] && shared_q[i];
       for (int unsigned j = 0; j < NUM_ENTRIES; j++) begin
         if (j != i) begin
-          last_certain[i] &= !(visit[j] && !shared_i[j] && certain_le[i][j]);
-          last_shared[i] &= !(visit[j] && shared_i[j] && shared_le[i][j]);
+          last_certain[i] &= !(pending[j] && !shared_q[j] && certain_le[i][j]);
+          last_shared[i] &= !(pending[j] && shared_q[j] && shared_le[i][j]);
         end
       end
     end
   end
 
+  // Each head is a one-hot select over the stop entry, with the no-stop
+  // case as one more term; every candidate value is ready before the stop.
+  entry_id_t certain_rest;
+  entry_id_t shared_rest;
+  logic      no_stop;
+
   always_comb begin
-    stop_position = '0;
     certain_after = '0;
     shared_after  = '0;
     for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
-      stop_position |= stop[i] ? position[i] : '0;
       certain_after |= last_certain[i] ? next_position[i] : '0;
       shared_after |= last_shared[i] ? next_position[i] : '0;
     end
+    certain_rest = any_certain ? certain_after : head_certain_q;
+    shared_rest  = any_shared ? shared_after : head_shared_q;
   end
 
-  assign stop_certain = |(stop & ~shared_i);
-  assign stop_shared  = |(stop & shared_i);
-  assign any_certain  = |(visit & ~shared_i);
-  assign any_shared   = |(visit & shared_i);
-  assign head_update  = scan_enable && !urgent;
+  assign any_certain = |(pending & ~shared_q);
+  assign any_shared  = |(pending & shared_q);
+  assign no_stop     = !(|stop);
+  assign head_update = scan_enable && !urgent;
 
   always_comb begin
-    head_certain_d = head_certain_q;
-    head_shared_d  = head_shared_q;
-    if (head_update) begin
-      if (stop_certain) begin
-        head_certain_d = stop_position;
-      end else if (any_certain) begin
-        head_certain_d = certain_after;
-      end
-      if (stop_shared) begin
-        head_shared_d = stop_position;
-      end else if (!stop_certain && any_shared) begin
-        head_shared_d = shared_after;
-      end
+    head_certain_d = no_stop ? certain_rest : '0;
+    head_shared_d  = no_stop ? shared_rest : '0;
+    for (int unsigned i = 0; i < NUM_ENTRIES; i++) begin
+      head_certain_d |= stop[i] ? (shared_q[i] ? certain_rest : position_q[i]) : '0;
+      head_shared_d |= stop[i] ? (shared_q[i] ? position_q[i] : head_shared_q) : '0;
+    end
+    if (!head_update) begin
+      head_certain_d = head_certain_q;
+      head_shared_d  = head_shared_q;
     end
   end
 
@@ -360,24 +452,32 @@ module bdt_adm_queue
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       accept_q       <= '0;
-      upper_bound_q  <= ScanZero;
-      lower_bound_q  <= ScanZero;
+      accept_dir_q   <= {NUM_ENTRIES{DirOff}};
       head_certain_q <= '0;
       head_shared_q  <= '0;
     end else begin
       accept_q       <= accept_d;
-      upper_bound_q  <= upper_bound_d;
-      lower_bound_q  <= lower_bound_d;
+      accept_dir_q   <= accept_dir_d;
       head_certain_q <= head_certain_d;
       head_shared_q  <= head_shared_d;
     end
   end
 
-  assign accept_o       = accept_q;
-  assign upper_suffix_o = upper_suffix;
-  assign urgent_o       = urgent;
-  assign requested_o    = |requested;
-  assign accepted_o     = |accept_q;
+  // The copies are plain data registers; the change check covers any
+  // cycle in which they do not match the configuration, including the
+  // first cycle after reset.
+  always_ff @(posedge clk_i) begin
+    position_q    <= position;
+    position_le_q <= position_le;
+    shared_q      <= shared_i;
+    candidate_q   <= candidate_i;
+  end
+
+  assign accept_o         = accept_q;
+  assign upper_accepted_o = upper_accepted;
+  assign urgent_o         = urgent;
+  assign requested_o      = |requested;
+  assign accepted_o       = |accept_q;
 
   // ==========================================================================
   // Assertions
@@ -388,13 +488,33 @@ module bdt_adm_queue
   `BDT_ASSERT(NoAcceptWhileHold, !hold_i || accept_d == '0)
   `BDT_ASSERT(NoAcceptWhileFrozen, !frozen_i || accept_d == '0)
   `BDT_ASSERT(OneStop, $onehot0(stop))
-  `BDT_ASSERT(OneUrgent, $onehot0(candidate_i & urgent_i))
-  `BDT_ASSERT(BypassAlone, !any_bypass || ($onehot(bypass_i) && accept_scan == '0 && !requested_o))
+  `BDT_ASSERT(OneUrgent, !scan_enable || $onehot0(urgent_entry))
+  `BDT_ASSERT(BypassAlone, !(|bypass_i) || ($onehot(bypass_i) && accept_scan == '0 && !requested_o))
   `BDT_ASSERT(HeadsInRange,
               head_certain_q < entry_id_t'(NUM_ENTRIES) && head_shared_q < entry_id_t'(NUM_ENTRIES))
-  `BDT_ASSERT(BoundsContainZero, upper_bound_q >= ScanZero && lower_bound_q <= ScanZero)
+
+`ifndef SYNTHESIS
+  // Reference checks of the scan against plain sums, in both forms of the
+  // window condition
+  sum_t upper_scanned;
+  sum_t lower_scanned;
+  sum_t upper_suffix;
+  sum_t lower_suffix;
+
+  always_comb begin
+    upper_scanned = '0;
+    lower_scanned = '0;
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      upper_scanned += accept_scan[e] ? sum_t'(upper_step[e]) : '0;
+      lower_scanned += accept_scan[e] ? sum_t'(lower_step[e]) : '0;
+    end
+    upper_suffix = upper_bound + max_suffix_i;
+    lower_suffix = lower_bound + min_suffix_i;
+  end
+
   `BDT_ASSERT(
       AcceptedWithinBudget,
-      accept_scan == '0 || (sum_t'(upper_accepted) <= step_up_limit && sum_t'(upper_accepted) <= window_up_limit && sum_t'(lower_accepted) >= step_down_limit && sum_t'(lower_accepted) >= window_down_limit))
+      accept_scan == '0 || (upper_scanned <= sum_t'(budget.up) && upper_scanned + upper_suffix <= sum_t'(budget.window_up) && lower_scanned >= -sum_t'(budget.down) && lower_scanned + lower_suffix >= -sum_t'(budget.window_down)))
+`endif
 
 endmodule

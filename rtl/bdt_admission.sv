@@ -139,7 +139,7 @@ module bdt_admission
   logic [NUM_DOMAINS-1:0][NUM_ENTRIES-1:0] bypass;
   sum_t [NUM_DOMAINS-1:0]                  max_suffix;
   sum_t [NUM_DOMAINS-1:0]                  min_suffix;
-  sum_t [NUM_DOMAINS-1:0]                  upper_suffix;
+  sum_t [NUM_DOMAINS-1:0][            1:0] upper_accepted;
   logic [NUM_DOMAINS-1:0]                  domain_urgent;
   logic [NUM_DOMAINS-1:0]                  domain_requested;
   logic [NUM_DOMAINS-1:0]                  domain_accepted;
@@ -149,26 +149,26 @@ module bdt_admission
     bdt_adm_queue #(
         .NUM_ENTRIES(NUM_ENTRIES)
     ) u_queue (
-        .clk_i         (clk_i),
-        .rst_ni        (rst_ni),
-        .cfg_i         (domain_cfg_i[d]),
-        .candidate_i   (candidate[d]),
-        .req_i         (entry_req[d]),
-        .in_flight_i   (entry_in_flight[d]),
-        .shared_i      (entry_shared[d]),
-        .urgent_i      (entry_urgent[d]),
-        .frozen_i      (frozen_q[d]),
-        .fallback_i    (fallback_q[d]),
-        .hold_i        (hold_i),
-        .max_suffix_i  (max_suffix[d]),
-        .min_suffix_i  (min_suffix[d]),
-        .bypass_i      (bypass[d]),
-        .accept_o      (accept[d]),
-        .upper_suffix_o(upper_suffix[d]),
-        .urgent_o      (domain_urgent[d]),
-        .requested_o   (domain_requested[d]),
-        .accepted_o    (domain_accepted[d]),
-        .denied_o      (denied_o[d])
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .cfg_i           (domain_cfg_i[d]),
+        .candidate_i     (candidate[d]),
+        .req_i           (entry_req[d]),
+        .in_flight_i     (entry_in_flight[d]),
+        .shared_i        (entry_shared[d]),
+        .urgent_i        (entry_urgent[d]),
+        .frozen_i        (frozen_q[d]),
+        .fallback_i      (fallback_q[d]),
+        .hold_i          (hold_i),
+        .max_suffix_i    (max_suffix[d]),
+        .min_suffix_i    (min_suffix[d]),
+        .bypass_i        (bypass[d]),
+        .accept_o        (accept[d]),
+        .upper_accepted_o(upper_accepted[d]),
+        .urgent_o        (domain_urgent[d]),
+        .requested_o     (domain_requested[d]),
+        .accepted_o      (domain_accepted[d]),
+        .denied_o        (denied_o[d])
     );
 
     bdt_adm_window u_window (
@@ -255,7 +255,8 @@ module bdt_admission
       .frozen_i          (frozen_q),
       .fallback_i        (fallback_q),
       .hold_i            (hold_i),
-      .upper_suffix_i    (upper_suffix),
+      .max_suffix_i      (max_suffix),
+      .upper_accepted_i  (upper_accepted),
       .domain_urgent_i   (domain_urgent),
       .domain_requested_i(domain_requested),
       .domain_accepted_i (domain_accepted),
