@@ -35,8 +35,8 @@ The table lists the findings of the first review.
        window ending at the new step, yet a later window holds +20.
      - high
      - S1 checks the worst suffix of the history on each side, with the
-       step S2 makes in the same cycle bounded by the registered accepted
-       bound (interface, Section 7.6).
+       step S2 makes in the same cycle taken exactly (interface, Section
+       7.6).
      - adm_formal / l1_window; top_cfg / l1_off_then_two_on; window checker in every
        random test
    * - L2
@@ -46,7 +46,8 @@ The table lists the findings of the first review.
      - high
      - A request is eligible for urgency only while none of its domains is
        frozen (Section 7.9).
-     - adm_formal / l2_frozen_neighbour
+     - adm_formal / l2_frozen_neighbour; top_droop / droop_l2_frozen_refusal
+       with the freeze raised by a real droop
    * - L3
      - A shadow write lands in a domain that the commit has already
        validated. The swap copies an unchecked weight above its budget.
@@ -63,9 +64,10 @@ The table lists the findings of the first review.
      - high
      - A fault never lowers the throttle level, fallback budgets replace the
        freeze, and a below-range code is a heavy-droop sample (Section 9.3).
-     - Assertions ``LevelHeldWhileFaulty`` and ``ReleaseRunClearedWhileFaulty``
-       in the droop unit, not yet run by a passing test; droop unit testbench
-       not yet written
+     - droop / fault_parity, fault_above, fault_below, fault_stuck and
+       fault_missing, each also raised during a heavy throttle;
+       top / droop_l4_fault_kinds; assertions ``LevelHeldWhileFaulty`` and
+       ``ReleaseRunClearedWhileFaulty`` of the droop unit
    * - L5
      - Four sub-entries, the top one off, the next OFF refused, then a hint
        returns the module to ON with a sub-entry still off. A lower count
@@ -73,8 +75,10 @@ The table lists the findings of the first review.
      - medium-high
      - Return straight to ON only while every sub-entry is on, otherwise walk
        back up through WAKING. The count is now a build-time constant, which
-       removes the second case (Section 10 and case R2 below).
-     - not built (progressive sequencer)
+       removes the second case (Sections 10.3 and 10.6, and case R2 below).
+     - top_prog / l5_walk_back; top_prog / prog_reversal_on and
+       prog_reversal_off; assertions ``ReturnOnOnlyWhenFull`` and
+       ``AvailableOnlyWhenFull`` of ``bdt_gate_fsm``
    * - L6
      - Reset drops every clock enable in one cycle. A fallback that takes
        effect one cycle after S1 accepted a step lets that step exceed the
@@ -83,7 +87,8 @@ The table lists the findings of the first review.
      - Reset is outside the budget guarantee and the checkers restart at
        release. Every step is charged against the set S1 used (Sections 4
        and 7.10).
-     - top / reset_mid_traffic; adm / freeze_fallback
+     - top / reset_mid_traffic; adm / freeze_fallback;
+       top / droop_l6_fallback_mid_window
    * - B1
      - The path from the hint port through the scan to the accept register
        is about 2.7 ns, and about 2.2 ns even from a register.
@@ -91,8 +96,7 @@ The table lists the findings of the first review.
      - Request formation is registered ahead of S1, and a per-entry fit bit
        registered one cycle ahead lets a lone hint in an idle domain load the
        accept register directly (Section 7.11).
-     - make synth (S1 and bypass paths); hinted-wake latency test not built
-       (preemptive path)
+     - make synth (S1 and bypass paths); top / hint_wake_latency
    * - B2
      - D1 = {R, A1..A5}, D2 = {R, B1..B5}, every weight at its budgets, all
        requesting at once. R at D1's head is refused by D2 and holds D1, so
@@ -117,7 +121,8 @@ The table lists the findings of the first review.
      - medium
      - Latency is counted from the port sample that completes the detection
        condition, and the specification states the noise model (Section 9.2).
-     - not built (droop loop)
+     - droop / latency (2 cycles), droop / noise and droop / droops;
+       top / droop_throttle_latency
    * - B5
      - Age compare, 12-way maximum and the cross-domain AND do not fit in S1.
      - medium
@@ -138,7 +143,8 @@ The table lists the findings of the first review.
        side fails the same way because the bypass never loads the bound.
      - high
      - Bypass only while the domain's slice of the request register is empty
-       and nothing of it is accepted, and load +w into the accepted bound.
+       and nothing of it is accepted. The bypassed step enters the exact S2
+       step of the next cycle like any other grant (Section 7.6).
      - adm_formal / o2_bypass_and_request
    * - O3
      - M's OFF is registered in s and demand arrives in s while S1 accepts
@@ -189,16 +195,16 @@ The table lists the cases found by reading the plan a second time.
      - Usable samples keep feeding the filter after a fault, below-range
        codes enter it as code 0, and the held level may rise but never fall
        (Section 9.3).
-     - Droop unit testbench not yet written; a test of this sequence is
-       planned there
+     - droop / r1_range_droop
    * - R2
      - An L2 bank is ON with one sub-entry of weight 24. A commit sets eight
        sub-entries of weight 3. The bank's single OFF step removes 24 and is
        charged 3, so the domain can admit 45 against a budget of 24.
      - high
      - The sub-entry count of each progressive module is a build-time
-       constant and not part of the configuration (Section 10).
-     - not built (progressive sequencer)
+       constant and not part of the configuration (Section 10.1).
+     - No configuration field holds a count; ``bdt_avail`` checks the map at
+       elaboration (``make lint``, ``make elab``)
    * - R3
      - In the reduced build the sub-clock enables are held low, so an L2
        bank becomes available with its sub-clocks stopped, or, read as high,
@@ -206,8 +212,8 @@ The table lists the cases found by reading the plan a second time.
      - high
      - Without the sequencer each sub-clock enable of a module below its
        count follows the module's clock enable, and the weight covers the
-       whole module (Sections 5.4 and 10).
-     - top / sub_clk_follow; top_reduced / random
+       whole module (Sections 5.4 and 10.8).
+     - top_reduced / sub_clk_follow; top_reduced / random
    * - R4
      - A commit raises M's weight from 2 to 20 with a window budget of 20.
        M's hint in the swap cycle finds a fit bit computed under the old set
@@ -251,10 +257,11 @@ same review as the findings above.
        accepts it. The two domains accept it in alternate cycles and it
        misses the grant bound.
      - high
-     - Open. The planned fix takes the step that S2 makes in the same cycle
-       exactly from the accept registers and the registered freeze, so an
-       acceptance that is not granted is never counted (interface,
-       Section 7.6).
-     - adm / random, adm / hold_quiescent, adm_formal / random and
-       adm_formal / l2_frozen_neighbour fail on it and are listed as known
-       issues
+     - S1 takes the step that S2 makes in the same cycle exactly. It is
+       summed from the accept registers of every domain, the accepted
+       directions and the registered freeze, so an acceptance that another
+       domain refused is never counted (interface, Section 7.6).
+     - adm / random, adm / hold_quiescent, adm_formal / random,
+       adm_formal / l2_frozen_neighbour, formal_sim / props,
+       formal_sim / shared_case, top_cfg / v1_alternate_acceptance and the
+       formal task latency_case

@@ -6,6 +6,8 @@ package bdt_model_pkg;
 
   import bdt_pkg::*;
   import bdt_adm_model_pkg::*;
+  import bdt_droop_model_pkg::*;
+  import bdt_prog_model_pkg::*;
 
   // ==========================================================================
   // Block model
@@ -18,10 +20,21 @@ package bdt_model_pkg;
     int unsigned      num_entries;
     int unsigned      num_progressive;
     bit               preempt_en;
+    bit               progressive_en;
     floorplan_t       floorplan;
     progressive_map_t progressive_map;
     config_t          active_cfg;
     bdt_adm_model     adm;
+
+    // Droop loops, one per domain, and the sensor samples of the cycle
+    bit                                     droop_en;
+    bdt_droop_model                         droop [MaxDomains];
+    logic [MaxDomains-1:0][SensorWidth-1:0] sensor_code;
+    logic [MaxDomains-1:0]                  sensor_valid;
+    logic [MaxDomains-1:0]                  sensor_parity;
+    // Sequencer of each module that steps per sub-entry, null for the others
+    bdt_prog_model    sequencer    [MaxModules];
+    int               sequencer_row[MaxModules];
 
     // Gating state, wake latches and request register
     gate_state_e               state        [MaxModules];
@@ -64,16 +77,34 @@ package bdt_model_pkg;
                  input floorplan_t       floorplan,
                  input progressive_map_t progressive_map,
                  input config_t          reset_config,
-                 input bit               preempt_en);
+                 input bit               preempt_en,
+                 input bit               progressive_en);
+      int unsigned module_id;
+      int unsigned count;
       this.num_modules     = num_modules;
       this.num_domains     = num_domains;
       this.num_entries     = num_entries;
       this.num_progressive = num_progressive;
       this.preempt_en      = preempt_en;
+      this.progressive_en  = progressive_en;
       this.floorplan       = floorplan;
       this.progressive_map = progressive_map;
       this.active_cfg      = reset_config;
       adm = new(num_modules, num_domains, num_entries, floorplan);
+      droop_en = 1'b1;
+      for (int unsigned d = 0; d < MaxDomains; d++) droop[d] = new();
+      for (int unsigned m = 0; m < MaxModules; m++) begin
+        sequencer[m]     = null;
+        sequencer_row[m] = -1;
+      end
+      for (int unsigned p = 0; p < num_progressive; p++) begin
+        module_id = int'(progressive_map[p].module_id);
+        count     = int'(progressive_map[p].sub_count);
+        if (progressive_en && count >= 2 && module_id < num_modules) begin
+          sequencer[module_id]     = new(module_id, count);
+          sequencer_row[module_id] = p;
+        end
+      end
       errors      = 0;
       first_error = "";
       reset();
@@ -108,6 +139,13 @@ package bdt_model_pkg;
       idle      = '0;
       for (int unsigned d = 0; d < MaxDomains; d++) step_sum[d] = 0;
       cycle = 0;
+      for (int unsigned d = 0; d < MaxDomains; d++) droop[d].reset();
+      sensor_code   = '0;
+      sensor_valid  = '0;
+      sensor_parity = '0;
+      for (int unsigned m = 0; m < MaxModules; m++) begin
+        if (sequencer[m] != null) sequencer[m].reset();
+      end
       adm.reset();
       adm.set_config(active_cfg.domain, active_cfg.global_cfg.aging_threshold);
     endfunction
@@ -130,7 +168,8 @@ package bdt_model_pkg;
       return value;
     endfunction
 
-    // Without the progressive sequencer every row below the count follows its module.
+    // A row with a sequencer shows its position; any other row follows its module
+    // below the count.
     function logic [MaxProgressive-1:0][MaxSubEntries-1:0] sub_clk_en_o();
       logic [MaxProgressive-1:0][MaxSubEntries-1:0] value;
       int unsigned                                  module_id;
@@ -142,13 +181,38 @@ package bdt_model_pkg;
             value[p][s] = (state[module_id] != GateOff);
           end
         end
+        if (module_id < num_modules && sequencer[module_id] != null) begin
+          value[p] = sequencer[module_id].sub_clk_en();
+        end
       end
       return value;
     endfunction
 
-    // The droop loop is not built, so no domain is ever throttled.
     function throttle_e throttle_o(input int unsigned domain);
-      return ThrottleNone;
+      if (!droop_en || domain >= num_domains) return ThrottleNone;
+      return droop[domain].throttle();
+    endfunction
+
+    // Without the droop loop the sensor inputs are ignored.
+    function void set_droop(input bit enable);
+      droop_en = enable;
+    endfunction
+
+    // Sensor samples of the cycle, taken by the next step()
+    function void sense(input logic [MaxDomains-1:0][SensorWidth-1:0] code,
+                        input logic [MaxDomains-1:0]                  valid,
+                        input logic [MaxDomains-1:0]                  parity);
+      sensor_code   = code;
+      sensor_valid  = valid;
+      sensor_parity = parity;
+    endfunction
+
+    function bit fallback_of(input int unsigned domain);
+      return droop_en && domain < num_domains && droop[domain].fallback();
+    endfunction
+
+    function bit freeze_of(input int unsigned domain);
+      return droop_en && domain < num_domains && droop[domain].freeze();
     endfunction
 
     function bit flagged(input int unsigned m);
@@ -190,6 +254,8 @@ package bdt_model_pkg;
       bit                        next_latch  [MaxModules];
       request_t [MaxModules-1:0] next_req;
       logic [MaxModules-1:0]     module_off;
+      logic [MaxDomains-1:0]     freeze;
+      logic [MaxDomains-1:0]     fallback;
       bit                        wake;
       bit                        available;
       bit                        off_registered;
@@ -216,6 +282,17 @@ package bdt_model_pkg;
         wake      = demand[m] || hint_q[m];
         idle[m]   = idle_of(m);
         off_registered = req[m].valid && (req[m].dir == DirOff);
+
+        if (sequencer[m] != null) begin
+          next_req[m] = sequencer[m].evaluate(cycle, grant[m], grant_on[m], in_flight[m], req[m],
+                                              wake, idle[m],
+                                              int'(active_cfg.module_cfg[m].settle));
+          next_state[m]  = sequencer[m].next_state;
+          next_settle[m] = sequencer[m].next_settle;
+          next_latch[m]  = sequencer[m].next_latch;
+          if (sequencer[m].errors != 0 && errors == 0) note_error(sequencer[m].first_error);
+          continue;
+        end
 
         if (grant[m] && grant_on[m] && state[m] != GateOff) begin
           note_error($sformatf("cycle %0d: ON grant of module %0d in state %s",
@@ -270,11 +347,26 @@ package bdt_model_pkg;
         end
       end
 
-      // S1 with the registered request and gating state
+      // S1 with the registered request and gating state. The freeze and fallback
+      // outputs of the droop loops come from their registers and are registered
+      // again by the admission engine.
       for (int unsigned m = 0; m < MaxModules; m++) begin
         module_off[m] = (m < num_modules) && (state[m] == GateOff);
       end
-      adm.clock(req, module_off, hint_q, '0, '0, 1'b0);
+      for (int unsigned d = 0; d < MaxDomains; d++) begin
+        freeze[d]   = freeze_of(d);
+        fallback[d] = fallback_of(d);
+      end
+      adm.clock(req, module_off, hint_q, freeze, fallback, 1'b0);
+
+      // Droop loops, with the fault clear held low until the configuration unit
+      // exists
+      if (droop_en) begin
+        for (int unsigned d = 0; d < num_domains; d++) begin
+          droop[d].step(active_cfg.droop_cfg, sensor_valid[d], sensor_code[d], sensor_parity[d],
+                        1'b0, longint'(cycle));
+        end
+      end
 
       // Monitor counters and flags
       for (int unsigned m = 0; m < num_modules; m++) begin
@@ -329,6 +421,7 @@ package bdt_model_pkg;
         state[m]        = next_state[m];
         settle_count[m] = next_settle[m];
         wake_latch[m]   = next_latch[m];
+        if (sequencer[m] != null) sequencer[m].commit();
       end
       req = next_req;
       cycle++;

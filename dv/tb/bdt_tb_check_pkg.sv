@@ -30,10 +30,13 @@ package bdt_tb_check_pkg;
   // from the rules of request formation.
   class bdt_tb_checker;
 
+    localparam int unsigned DroopHistory = 4;
+
     int unsigned      num_modules;
     int unsigned      num_domains;
     int unsigned      num_progressive;
     bit               preempt_en;
+    bit               progressive_en;
     progressive_map_t progressive_map;
     config_t          cfg;
 
@@ -41,6 +44,10 @@ package bdt_tb_check_pkg;
     int unsigned member_count  [MaxModules];
     int unsigned member_domain [MaxModules][MaxModuleDomains];
     int          member_weight [MaxModules][MaxModuleDomains];
+
+    // Row and sub-entry count of each module that steps per sub-entry, or -1
+    int          prog_row      [MaxModules];
+    int unsigned prog_count    [MaxModules];
 
     // Port history since the last reset release
     longint      cycle;
@@ -65,11 +72,40 @@ package bdt_tb_check_pkg;
     int unsigned clk_run       [MaxModules];
     int          open_record   [MaxModules];
 
+    // Progressive modules: position, settle run of the last sub-entry, last step,
+    // and the activity monitor terms that decide a reversal of a walk up
+    int unsigned pos_last      [MaxModules];
+    int unsigned top_run       [MaxModules];
+    longint      last_step     [MaxModules];
+    bit          last_step_up  [MaxModules];
+    int unsigned decay         [MaxModules];
+    int unsigned residency     [MaxModules];
+    int unsigned chatter_count [MaxModules];
+    int unsigned stuck_count   [MaxModules];
+    bit          flagged       [MaxModules];
+    bit          access_last   [MaxModules];
+    bit          park_last     [MaxModules];
+
     request_record_t records[$];
     longint          withdrawals[$];
 
     // Budget history, newest first
     int          step_history [MaxDomains][WindowLength];
+
+    // Droop loop from the sensor ports and throttle_o: fault flags, and the faulty,
+    // frozen and throttle values of the last cycles, newest first
+    bit            droop_en;
+    sensor_fault_t fault           [MaxDomains];
+    int unsigned   sensor_run      [MaxDomains];
+    sensor_code_t  sensor_last     [MaxDomains];
+    int unsigned   sensor_gap      [MaxDomains];
+    bit            faulty_history  [MaxDomains][DroopHistory];
+    bit            frozen_history  [MaxDomains][DroopHistory];
+    int            throttle_history[MaxDomains][DroopHistory];
+    longint        disturbed_start [$];
+    longint        disturbed_end   [$];
+    int unsigned   fallback_steps  [MaxDomains];
+    int unsigned   frozen_cycles   [MaxDomains];
 
     // Figures
     int          worst_step_up     [MaxDomains];
@@ -97,15 +133,29 @@ package bdt_tb_check_pkg;
                  input floorplan_t       floorplan,
                  input progressive_map_t progressive_map,
                  input config_t          cfg,
-                 input bit               preempt_en);
+                 input bit               preempt_en,
+                 input bit               progressive_en);
       int unsigned module_id;
       int unsigned k;
       this.num_modules     = num_modules;
       this.num_domains     = num_domains;
       this.num_progressive = num_progressive;
       this.preempt_en      = preempt_en;
+      this.progressive_en  = progressive_en;
       this.progressive_map = progressive_map;
       this.cfg             = cfg;
+
+      for (int unsigned m = 0; m < MaxModules; m++) begin
+        prog_row[m]   = -1;
+        prog_count[m] = 1;
+      end
+      for (int unsigned p = 0; p < num_progressive; p++) begin
+        module_id = int'(progressive_map[p].module_id);
+        if (progressive_en && progressive_map[p].sub_count >= 2 && module_id < num_modules) begin
+          prog_row[module_id]   = p;
+          prog_count[module_id] = int'(progressive_map[p].sub_count);
+        end
+      end
 
       for (int unsigned m = 0; m < MaxModules; m++) member_count[m] = 0;
       for (int unsigned d = 0; d < num_domains; d++) begin
@@ -132,7 +182,10 @@ package bdt_tb_check_pkg;
       bound_checked       = 0;
       bound_not_applicable = 0;
       worst_bound_margin  = -1000000;
+      droop_en            = 1'b1;
       for (int unsigned d = 0; d < MaxDomains; d++) begin
+        fallback_steps[d]    = 0;
+        frozen_cycles[d]     = 0;
         worst_step_up[d]     = 0;
         worst_step_down[d]   = 0;
         worst_window_up[d]   = 0;
@@ -177,11 +230,31 @@ package bdt_tb_check_pkg;
         run_length[m]    = 0;
         clk_run[m]       = 0;
         open_record[m]   = -1;
+        pos_last[m]      = 0;
+        top_run[m]       = 0;
+        last_step[m]     = -1;
+        last_step_up[m]  = 1'b0;
+        decay[m]         = 0;
+        residency[m]     = 0;
+        chatter_count[m] = 0;
+        stuck_count[m]   = 0;
+        flagged[m]       = 1'b0;
+        access_last[m]   = 1'b0;
+        park_last[m]     = 1'b0;
       end
       records.delete();
       withdrawals.delete();
       for (int unsigned d = 0; d < MaxDomains; d++) begin
         for (int unsigned i = 0; i < WindowLength; i++) step_history[d][i] = 0;
+        fault[d]       = '0;
+        sensor_run[d]  = 0;
+        sensor_last[d] = '0;
+        sensor_gap[d]  = 0;
+        for (int unsigned i = 0; i < DroopHistory; i++) begin
+          faulty_history[d][i]   = 1'b0;
+          frozen_history[d][i]   = 1'b0;
+          throttle_history[d][i] = 0;
+        end
       end
       restart_cycle = cycle;
     endfunction
@@ -205,14 +278,25 @@ package bdt_tb_check_pkg;
       bit          demand;
       bit          hinted;
       int          step [MaxDomains];
+      bit          touched [MaxDomains];
       int          window;
+      budget_set_t budget;
       int unsigned module_id;
       bit          expected;
 
       cycle = now;
-      for (int unsigned d = 0; d < MaxDomains; d++) step[d] = 0;
+      for (int unsigned d = 0; d < MaxDomains; d++) begin
+        step[d]    = 0;
+        touched[d] = 1'b0;
+      end
+      observe_droop(throttle);
 
       for (int unsigned m = 0; m < num_modules; m++) begin
+        if (prog_row[m] >= 0) begin
+          observe_progressive(m, now, access[m], hint[m], clk_en[m], available[m],
+                              sub_clk_en[prog_row[m]], step);
+          continue;
+        end
         rise = clk_en[m] && !clk_last[m];
         fall = !clk_en[m] && clk_last[m];
 
@@ -291,6 +375,7 @@ package bdt_tb_check_pkg;
         if (rise || fall) begin
           for (int unsigned k = 0; k < member_count[m]; k++) begin
             step[member_domain[m][k]] += rise ? member_weight[m][k] : -member_weight[m][k];
+            touched[member_domain[m][k]] = 1'b1;
           end
         end
 
@@ -308,38 +393,58 @@ package bdt_tb_check_pkg;
         clk_last[m]      = clk_en[m];
       end
 
-      // Budgets: every step and every 8-cycle window
+      // Budgets. A step changes clk_en_o two cycles after S1 accepted it, and S1
+      // used the fallback set when the domain was faulty in the cycle before. Every
+      // window that ends with a step, 1 to 8 cycles long, must fit that set.
       for (int unsigned d = 0; d < num_domains; d++) begin
         for (int i = WindowLength - 1; i > 0; i--) step_history[d][i] = step_history[d][i-1];
         step_history[d][0] = step[d];
         window = 0;
         for (int unsigned i = 0; i < WindowLength; i++) window += step_history[d][i];
-
-        if (step[d] > int'(cfg.domain[d].normal.up)) begin
-          fail($sformatf("domain %0d step %0d above the up budget %0d", d, step[d],
-                         cfg.domain[d].normal.up));
-        end
-        if (-step[d] > int'(cfg.domain[d].normal.down)) begin
-          fail($sformatf("domain %0d step %0d below the down budget -%0d", d, step[d],
-                         cfg.domain[d].normal.down));
-        end
-        if (window > int'(cfg.domain[d].normal.window_up)) begin
-          fail($sformatf("domain %0d window sum %0d above the window up budget %0d", d, window,
-                         cfg.domain[d].normal.window_up));
-        end
-        if (-window > int'(cfg.domain[d].normal.window_down)) begin
-          fail($sformatf("domain %0d window sum %0d below the window down budget -%0d", d, window,
-                         cfg.domain[d].normal.window_down));
-        end
-        if (step[d] > worst_step_up[d]) worst_step_up[d] = step[d];
-        if (step[d] < worst_step_down[d]) worst_step_down[d] = step[d];
         if (window > worst_window_up[d]) worst_window_up[d] = window;
         if (window < worst_window_down[d]) worst_window_down[d] = window;
+        if (step[d] > worst_step_up[d]) worst_step_up[d] = step[d];
+        if (step[d] < worst_step_down[d]) worst_step_down[d] = step[d];
+        if (!touched[d]) continue;
+
+        if (faulty_history[d][3]) begin
+          budget = cfg.domain[d].fallback;
+          fallback_steps[d]++;
+        end else begin
+          budget = cfg.domain[d].normal;
+        end
+        if (frozen_history[d][2] || frozen_history[d][3]) begin
+          fail($sformatf("domain %0d changed a clock while frozen (throttle_o two and three cycles before: %0d and %0d)",
+                         d, throttle_history[d][2], throttle_history[d][3]));
+        end
+        if (step[d] > int'(budget.up)) begin
+          fail($sformatf("domain %0d step %0d above the %s up budget %0d", d, step[d],
+                         faulty_history[d][3] ? "fallback" : "normal", budget.up));
+        end
+        if (-step[d] > int'(budget.down)) begin
+          fail($sformatf("domain %0d step %0d below the %s down budget -%0d", d, step[d],
+                         faulty_history[d][3] ? "fallback" : "normal", budget.down));
+        end
+        window = 0;
+        for (int unsigned i = 0; i < WindowLength; i++) begin
+          window += step_history[d][i];
+          if (window > int'(budget.window_up)) begin
+            fail($sformatf("domain %0d window of %0d cycles sums to %0d, above the %s window up budget %0d",
+                           d, i + 1, window, faulty_history[d][3] ? "fallback" : "normal",
+                           budget.window_up));
+          end
+          if (-window > int'(budget.window_down)) begin
+            fail($sformatf("domain %0d window of %0d cycles sums to %0d, below the %s window down budget -%0d",
+                           d, i + 1, window, faulty_history[d][3] ? "fallback" : "normal",
+                           budget.window_down));
+          end
+        end
       end
 
       // Sub-clock enables follow their module below the sub-entry count
       for (int unsigned p = 0; p < num_progressive; p++) begin
         module_id = int'(progressive_map[p].module_id);
+        if (module_id < num_modules && prog_row[module_id] == int'(p)) continue;
         for (int unsigned s = 0; s < MaxSubEntries; s++) begin
           expected = (s < int'(progressive_map[p].sub_count)) && (module_id < num_modules) &&
                      clk_en[module_id];
@@ -350,14 +455,345 @@ package bdt_tb_check_pkg;
         end
       end
 
-      // The droop loop is not built.
+      prune();
+    endfunction
+
+    // ========================================================================
+    // Droop loop at the ports
+    // ========================================================================
+
+    // Outputs of the cycle, before its sample: the flags are those set by the
+    // samples of earlier cycles.
+    function void observe_droop(input logic [MaxDomains-1:0][1:0] throttle);
+      bit faulty;
+      bit frozen;
+      bit disturbed;
+      disturbed = 1'b0;
       for (int unsigned d = 0; d < num_domains; d++) begin
-        if (throttle[d] !== 2'(ThrottleNone)) begin
+        faulty = (fault[d] != '0);
+        frozen = (throttle[d] != 2'(ThrottleNone)) && !faulty;
+        if (!droop_en && throttle[d] !== 2'(ThrottleNone)) begin
           fail($sformatf("throttle_o[%0d] is %0d without a droop loop", d, throttle[d]));
+        end
+        if (throttle[d] === 2'd3 || $isunknown(throttle[d])) begin
+          fail($sformatf("throttle_o[%0d] is %b, not a throttle level", d, throttle[d]));
+        end
+        // The level falls one step at a time, and never with a flag set in the
+        // cycle of the update.
+        if (int'(throttle[d]) < throttle_history[d][0]) begin
+          if (throttle_history[d][0] - int'(throttle[d]) > 1) begin
+            fail($sformatf("throttle_o[%0d] fell from %0d to %0d in one cycle", d,
+                           throttle_history[d][0], throttle[d]));
+          end
+          if (faulty_history[d][0]) begin
+            fail($sformatf("throttle_o[%0d] fell from %0d to %0d with a fault flag set", d,
+                           throttle_history[d][0], throttle[d]));
+          end
+        end
+        for (int i = DroopHistory - 1; i > 0; i--) begin
+          faulty_history[d][i]   = faulty_history[d][i-1];
+          frozen_history[d][i]   = frozen_history[d][i-1];
+          throttle_history[d][i] = throttle_history[d][i-1];
+        end
+        faulty_history[d][0]   = faulty;
+        frozen_history[d][0]   = frozen;
+        throttle_history[d][0] = int'(throttle[d]);
+        if (frozen) frozen_cycles[d]++;
+        if (faulty || frozen) disturbed = 1'b1;
+      end
+
+      // Runs of cycles with a freeze or a fault, for the latency bound
+      if (disturbed) begin
+        if (disturbed_end.size() > 0 && disturbed_end[$] == cycle - 1) begin
+          disturbed_end[$] = cycle;
+        end else begin
+          disturbed_start.push_back(cycle);
+          disturbed_end.push_back(cycle);
+        end
+      end
+    endfunction
+
+    // Sample of the cycle: fault flags at the end of the cycle (Section 9.3).
+    function void observe_sensors(input logic [MaxDomains-1:0][SensorWidth-1:0] code,
+                                  input logic [MaxDomains-1:0]                  valid,
+                                  input logic [MaxDomains-1:0]                  parity);
+      droop_cfg_t droop;
+      droop = cfg.droop_cfg;
+      if (!droop_en) return;
+      for (int unsigned d = 0; d < num_domains; d++) begin
+        if (valid[d]) begin
+          if (^{code[d], parity[d]}) begin
+            fault[d].parity = 1'b1;
+          end else if (code[d] > droop.range_high) begin
+            fault[d].above = 1'b1;
+          end else if (code[d] < droop.range_low) begin
+            fault[d].below = 1'b1;
+          end
+          if (sensor_run[d] != 0 && code[d] == sensor_last[d]) begin
+            if (sensor_run[d] < 4095) sensor_run[d]++;
+          end else begin
+            sensor_run[d] = 1;
+          end
+          sensor_last[d] = code[d];
+          sensor_gap[d]  = 0;
+        end else if (sensor_gap[d] < 4095) begin
+          sensor_gap[d]++;
+        end
+        if (droop.stuck_count != 0 && sensor_run[d] >= int'(droop.stuck_count)) begin
+          fault[d].stuck = 1'b1;
+        end
+        if (droop.missing_count != 0 && sensor_gap[d] >= int'(droop.missing_count)) begin
+          fault[d].missing = 1'b1;
+        end
+      end
+    endfunction
+
+    function bit faulty(input int unsigned d);
+      return fault[d] != '0;
+    endfunction
+
+    // ========================================================================
+    // Progressive module, one cycle
+    // ========================================================================
+
+    // The gating state is decoded from the position and available_o. A walk up
+    // that parks leaves the ports unchanged, so the activity monitor terms of
+    // Section 6 are tracked to tell WAKING from PARKING. Each sub-entry step is
+    // charged at the entry weights in every enabled domain.
+    function void observe_progressive(input int unsigned              m,
+                                      input longint                   now,
+                                      input bit                       access,
+                                      input bit                       hint,
+                                      input bit                       clk_en,
+                                      input bit                       available,
+                                      input logic [MaxSubEntries-1:0] sub,
+                                      inout int                       step [MaxDomains]);
+      gate_state_e state;
+      int unsigned count;
+      int unsigned last;
+      int unsigned position;
+      int unsigned threshold;
+      int unsigned limit;
+      int          index;
+      bit          up;
+      bit          down;
+      bit          wake_last;
+      bit          on_req;
+      bit          off_req;
+      bit          demand;
+      bit          hinted;
+      bit          idle;
+      bit          present;
+      bit          reissued;
+
+      count = prog_count[m];
+      last  = pos_last[m];
+
+      // Position: sub-entries on from 0 upward, nothing at or above the count
+      position = 0;
+      for (int unsigned k = 0; k < count; k++) if (sub[k]) position++;
+      for (int unsigned k = 0; k < MaxSubEntries; k++) begin
+        if (sub[k] !== ((k < count) && (k < position))) begin
+          fail($sformatf("sub_clk_en_o[%0d] of module %0d is %b, not %0d sub-entries on from 0",
+                         prog_row[m], m, sub, position));
+          break;
+        end
+      end
+      if (clk_en !== sub[0]) begin
+        fail($sformatf("clk_en_o[%0d] is %b, sub-entry 0 is %b", m, clk_en, sub[0]));
+      end
+      if (available && !clk_en) fail($sformatf("available_o[%0d] high while clk_en_o is low", m));
+
+      up   = (position == last + 1);
+      down = (position + 1 == last);
+      if (position > last + 1 || position + 1 < last) begin
+        fail($sformatf("module %0d went from %0d to %0d sub-entries on in one cycle", m, last,
+                       position));
+      end
+      // Steps in one direction are three cycles apart. An OFF step that completes
+      // under a wake is followed by the ON request of the wake latch in the next
+      // cycle, so a reversal can come two cycles after the step.
+      if (up || down) begin
+        if (last_step[m] >= 0 && now - last_step[m] < ((up == last_step_up[m]) ? 3 : 2)) begin
+          fail($sformatf("module %0d stepped %s in %0d and %s in %0d, too close", m,
+                         last_step_up[m] ? "up" : "down", last_step[m], up ? "up" : "down", now));
+        end
+        last_step[m]    = now;
+        last_step_up[m] = up;
+      end
+
+      // Gating state
+      wake_last = demand_last[m];
+      state     = state_last[m];
+      if (position == 0) begin
+        state = GateOff;
+        if (down && state_last[m] != GateParking) begin
+          fail($sformatf("module %0d switched its last sub-entry off from %s", m,
+                         state_last[m].name()));
+        end
+      end else if (available) begin
+        if (position != count) begin
+          fail($sformatf("available_o[%0d] high with %0d of %0d sub-entries on", m, position,
+                         count));
+        end
+        unique case (state_last[m])
+          GateOff: fail($sformatf("available_o[%0d] rose with the first sub-entry", m));
+          GateWaking: begin
+            if (top_run[m] != settle_of(m)) begin
+              fail($sformatf("available_o[%0d] rose %0d cycles after the last sub-entry, settle is %0d",
+                             m, top_run[m], settle_of(m)));
+            end
+          end
+          GateParking: begin
+            if (up || down || last != count) begin
+              fail($sformatf("module %0d returned to ON from PARKING with a sub-entry off", m));
+            end
+            if (!(wake_last || latch[m]) || off_req_last[m]) begin
+              fail($sformatf("module %0d returned to ON without a wake or with its OFF registered",
+                             m));
+            end
+          end
+          default: ;
+        endcase
+        state = GateOn;
+      end else begin
+        unique case (state_last[m])
+          GateOff: state = GateWaking;
+          GateOn: begin
+            state = GateParking;
+            if (up || down) fail($sformatf("module %0d stepped while ON", m));
+          end
+          GateWaking: begin
+            state = GateWaking;
+            if (down) fail($sformatf("module %0d switched sub-entry %0d off while walking up", m,
+                                     position));
+            if (!up && position < count && park_last[m] && !on_req_last[m]) state = GateParking;
+            if (!up && position == count && top_run[m] + 1 > settle_of(m)) begin
+              fail($sformatf("available_o[%0d] still low %0d cycles after the last sub-entry, settle %0d",
+                             m, top_run[m] + 1, settle_of(m)));
+            end
+          end
+          default: begin
+            state = GateParking;
+            if (up) fail($sformatf("module %0d switched sub-entry %0d on while walking down", m,
+                                   last));
+            if (!down && (wake_last || latch[m]) && !off_req_last[m]) begin
+              if (position == count) begin
+                fail($sformatf("module %0d woke in PARKING with every sub-entry on and did not return to ON",
+                               m));
+              end
+              state = GateWaking;
+            end
+          end
+        endcase
+      end
+
+      // Wake latch and request register
+      if (state == GateWaking || state == GateOn) begin
+        latch[m] = 1'b0;
+      end else if (wake_last && !latch[m]) begin
+        latch[m]        = 1'b1;
+        demand_cycle[m] = now - 1;
+      end
+      on_req  = (state == GateOff && latch[m]) ||
+                (state == GateWaking && position < count && !up && !park_last[m]);
+      off_req = (state == GateParking) && (state_last[m] == GateParking) && !latch[m] && !down;
+
+      // Every step answers a request that S1 accepted two cycles before. Park can
+      // drop an ON step from the register once S1 has accepted it.
+      if (up) begin
+        if (position == 1) rises++;
+        if (!(on_req_last2[m] || (position == 1 && bypass_last2[m]))) begin
+          fail($sformatf("sub-entry %0d of module %0d rose without an ON request registered",
+                         position - 1, m));
+        end
+        close_record(m, 1'b1, now - 1, 1'b1);
+      end
+      if (down) begin
+        if (position == 0) falls++;
+        if (!off_req_last2[m]) begin
+          fail($sformatf("sub-entry %0d of module %0d fell without an OFF request registered two cycles before",
+                         position, m));
+        end
+        if (last == count && (avail_last[m] || avail_last2[m] || avail_last3[m])) begin
+          fail($sformatf("sub-entry %0d of module %0d fell less than three cycles after available_o",
+                         position, m));
+        end
+        close_record(m, 1'b0, now - 1, 1'b1);
+      end
+      if (up || down) begin
+        for (int unsigned k = 0; k < member_count[m]; k++) begin
+          step[member_domain[m][k]] += up ? member_weight[m][k] : -member_weight[m][k];
         end
       end
 
-      prune();
+      // A request that left the register without a grant was withdrawn. A
+      // step dropped for one cycle and registered again is a new request.
+      index = open_record[m];
+      if (index >= 0 && !records[index].done) begin
+        present  = records[index].on ? (on_req || on_req_last[m]) : (off_req || off_req_last[m]);
+        reissued = records[index].on ? (on_req && !on_req_last[m])
+                                     : (off_req && !off_req_last[m]);
+        if (!present || reissued) begin
+          withdrawals.push_back(now);
+          close_record(m, records[index].on, now, 1'b0);
+        end
+      end
+      if (on_req && !on_req_last[m]) begin
+        open(m, 1'b1, now);
+        if (position != 0) records[records.size() - 1].demand = -1;
+      end
+      if (off_req && !off_req_last[m]) open(m, 1'b0, now);
+
+      // Wake and idle of this cycle (Sections 6.1 to 6.3 and 8)
+      demand = access && (run_length[m] >= int'(cfg.module_cfg[m].deglitch));
+      run_length[m] = access ? ((run_length[m] < 3) ? run_length[m] + 1 : 3) : 0;
+      hinted = preempt_en && hint && !hint_masked[m];
+      hint_run[m] = hint ? ((hint_run[m] < 257) ? hint_run[m] + 1 : 257) : 0;
+      if (preempt_en && hint_run[m] >= 257) hint_masked[m] = 1'b1;
+
+      idle = (decay[m] == 0) && (residency[m] == 0) && !flagged[m];
+      threshold = int'(cfg.module_cfg[m].idle_threshold);
+      if (threshold < IdleMin) threshold = IdleMin;
+      if (access || hinted) begin
+        decay[m] = threshold - 1;
+      end else if (!flagged[m] && decay[m] > 0) begin
+        decay[m]--;
+      end
+      if (!available) begin
+        residency[m] = int'(cfg.module_cfg[m].residency);
+      end else if (residency[m] > 0) begin
+        residency[m]--;
+      end
+      if (available) begin
+        chatter_count[m] = 0;
+      end else if (access_last[m] && !access && chatter_count[m] < 15) begin
+        chatter_count[m]++;
+      end
+      limit = int'(cfg.global_cfg.chatter_limit);
+      if (limit != 0 && chatter_count[m] >= limit) flagged[m] = 1'b1;
+      stuck_count[m] = access ? ((stuck_count[m] < 4095) ? stuck_count[m] + 1 : 4095) : 0;
+      limit = int'(cfg.global_cfg.stuck_limit);
+      if (limit != 0 && stuck_count[m] >= limit) flagged[m] = 1'b1;
+      access_last[m] = access;
+
+      // Registers of the next cycle
+      park_last[m]     = idle && !(demand || hinted);
+      pos_last[m]      = position;
+      top_run[m]       = sub[count-1] ? top_run[m] + 1 : 0;
+      state_last[m]    = state;
+      demand_last[m]   = demand || hinted;
+      bypass_last2[m]  = bypass_last[m];
+      bypass_last[m]   = hinted && (state == GateOff) && !on_req && !off_req;
+      on_req_last2[m]  = on_req_last[m];
+      on_req_last[m]   = on_req;
+      off_req_last2[m] = off_req_last[m];
+      off_req_last[m]  = off_req;
+      avail_last3[m]   = avail_last2[m];
+      avail_last2[m]   = avail_last[m];
+      avail_last[m]    = available;
+      clk_run[m]       = clk_en ? clk_run[m] + 1 : 0;
+      clk_last[m]      = clk_en;
     endfunction
 
     // ========================================================================
@@ -462,6 +898,16 @@ package bdt_tb_check_pkg;
       bound_checked++;
       if (record.finished <= bound) return;
 
+      foreach (disturbed_start[i]) begin
+        if (disturbed_start[i] <= record.finished && disturbed_end[i] >= record.registered - 3) begin
+          bound_not_applicable++;
+          $display("NOTE: module %0d %s request registered in %0d granted in %0d, past the bound %0d; a domain was frozen or faulty in the interval, so the bound does not apply",
+                   record.module_id, record.on ? "ON" : "OFF", record.registered,
+                   record.finished, bound);
+          return;
+        end
+      end
+
       withdrawn = 1'b0;
       foreach (withdrawals[i]) begin
         if (withdrawals[i] >= record.registered && withdrawals[i] <= record.finished) begin
@@ -497,6 +943,10 @@ package bdt_tb_check_pkg;
       end
       while (withdrawals.size() > 0 && withdrawals[0] < oldest_open - 8) begin
         void'(withdrawals.pop_front());
+      end
+      while (disturbed_end.size() > 1 && disturbed_end[0] < oldest_open - 8) begin
+        void'(disturbed_start.pop_front());
+        void'(disturbed_end.pop_front());
       end
     endfunction
 
