@@ -605,6 +605,24 @@ package bdt_droop_tests_pkg;
         hold_while_faulty(ThrottleHeavy, 80, what);
         send_nominal(4);
         clear_and_release(what);
+
+        // the stuck run counts valid samples of every class
+        for (int round = 0; round < 2; round++) begin
+          longint at;
+          what = word(round == 0, "stuck above range", "stuck with bad parity");
+          do_reset(2);
+          quiet_sources(3);
+          send_nominal(20);
+          for (int k = 0; k < int'(DefaultDroopCfg.stuck_count); k++) begin
+            send(1'b1, round == 0 ? 250 : 160, round == 1, at);
+          end
+          check_fault_set(KindStuck, at, what);
+          expect_that(bench.seen[Directed].fault ==
+                      (kind_mask(KindStuck) | kind_mask(round == 0 ? KindAbove : KindParity)),
+                      $sformatf("%s: flags %05b", what, bench.seen[Directed].fault));
+          send_nominal(4);
+          clear_and_release(what);
+        end
       end
       end_test();
     endtask
@@ -820,6 +838,126 @@ package bdt_droop_tests_pkg;
       release_case(8, 0);
       release_case(20, 3);
       release_case(8, 255);
+      release_never();
+      end_test();
+    endtask
+
+    // A release point of 256 or more is never exceeded, so light holds even
+    // at the top of the range while heavy still falls.
+    task release_never();
+      droop_cfg_t value = DefaultDroopCfg;
+      value.light_threshold = 200;
+      value.hysteresis      = 60;
+      value.stuck_count     = '0;
+      bench.set_config(value);
+      send_codes(230, 4);
+      send_codes(60, 6);
+      expect_that(bench.seen[Directed].throttle == ThrottleHeavy, "release point 260: heavy not reached");
+      send_codes(230, 20);
+      expect_that(bench.seen[Directed].throttle == ThrottleLight,
+                  "release point 260: heavy did not fall above its point of 164");
+      send_codes(240, 300);
+      expect_that(bench.seen[Directed].throttle == ThrottleLight,
+                  "release point 260: light fell although no median can exceed it");
+      do_reset(2);
+    endtask
+
+    // ------------------------------------------------------------------------
+    // Test: thresholds and settings at their edges
+    // ------------------------------------------------------------------------
+
+    // Runs `count` codes and returns the highest throttle seen meanwhile and
+    // in the two cycles after
+    task send_and_peak(input int unsigned sample_code, input int count, output throttle_e peak);
+      peak = ThrottleNone;
+      for (int k = 0; k < count + 2; k++) begin
+        if (k < count) send_code(sample_code);
+        else run_cycle();
+        if (bench.seen[Directed].throttle > peak) peak = bench.seen[Directed].throttle;
+      end
+    endtask
+
+    task test_thresholds();
+      droop_cfg_t value;
+      throttle_e  peak;
+      longint     at;
+      do_reset(2);
+      quiet_sources(0);
+      value             = DefaultDroopCfg;
+      value.stuck_count = '0;
+      bench.set_config(value);
+
+      // a median at a threshold crosses it, one above does not
+      send_codes(160, 6);
+      send_and_peak(128, 6, peak);
+      expect_that(peak == ThrottleLight, $sformatf("codes at the light threshold: peak %0d", int'(peak)));
+      send_codes(160, 30);
+      send_and_peak(129, 12, peak);
+      expect_that(peak == ThrottleNone, $sformatf("codes one above the light threshold: peak %0d", int'(peak)));
+      send_codes(160, 6);
+      send_and_peak(104, 6, peak);
+      expect_that(peak == ThrottleHeavy, $sformatf("codes at the heavy threshold: peak %0d", int'(peak)));
+      send_codes(160, 30);
+      send_and_peak(105, 12, peak);
+      expect_that(peak == ThrottleLight, $sformatf("codes one above the heavy threshold: peak %0d", int'(peak)));
+      send_codes(160, 30);
+
+      // equal thresholds go from none to heavy in one step
+      value.heavy_threshold = value.light_threshold;
+      bench.set_config(value);
+      for (int k = 0; k < 8; k++) begin
+        send_code(128);
+        expect_that(bench.seen[Directed].throttle != ThrottleLight, "equal thresholds: light shown");
+      end
+      run_cycles(2);
+      expect_that(bench.seen[Directed].throttle == ThrottleHeavy, "equal thresholds: heavy not reached");
+      send_codes(160, 30);
+
+      // a persistence of 0 acts as 1, so a droop of two samples throttles
+      value             = DefaultDroopCfg;
+      value.stuck_count = '0;
+      value.persistence = '0;
+      bench.set_config(value);
+      send_codes(160, 6);
+      send_and_peak(60, 2, peak);
+      send_codes(160, 2);
+      expect_that(bench.seen[Directed].throttle == ThrottleHeavy || peak == ThrottleHeavy,
+                  "persistence 0: a two-sample droop did not throttle");
+      send_codes(160, 30);
+
+      // a lower range above the upper one: the upper limit is tested first
+      value.persistence = 3'd3;
+      value.range_low   = 200;
+      value.range_high  = 100;
+      bench.set_config(value);
+      send_code(150);
+      send_code(50);
+      expect_that(bench.seen[Directed].fault == kind_mask(KindAbove),
+                  $sformatf("crossed range, code above the upper limit: flags %05b", bench.seen[Directed].fault));
+      run_cycle();
+      expect_that(bench.seen[Directed].fault == (kind_mask(KindAbove) | kind_mask(KindBelow)),
+                  $sformatf("crossed range, code below the lower limit: flags %05b", bench.seen[Directed].fault));
+
+      // counts of 0 disable stuck and missing; a stuck count of 1 sets the
+      // flag while the run is at least 1, with or without a sample
+      value               = DefaultDroopCfg;
+      value.stuck_count   = '0;
+      value.missing_count = '0;
+      bench.set_config(value);
+      pulse_clear(Directed);
+      run_cycles(2);
+      send_codes(160, 200);
+      for (int k = 0; k < 200; k++) send(1'b0, 0, 1'b0, at);
+      send_codes(160, 2);
+      expect_that(bench.seen[Directed].fault == '0,
+                  $sformatf("stuck and missing counts of 0: flags %05b", bench.seen[Directed].fault));
+      value.stuck_count = sensor_count_t'(1);
+      bench.set_config(value);
+      send(1'b0, 0, 1'b0, at);
+      run_cycle();
+      send_code(161);
+      expect_that(bench.seen[Directed].fault == kind_mask(KindStuck),
+                  $sformatf("stuck count of 1: flags %05b", bench.seen[Directed].fault));
       end_test();
     endtask
 
@@ -1069,6 +1207,7 @@ package bdt_droop_tests_pkg;
         "stuck_mid_droop":      test_stuck_mid_droop();
         "fault_clear_in_droop": test_fault_clear_in_droop();
         "release":              test_release();
+        "thresholds":           test_thresholds();
         "reset_mid_traffic":    test_reset_mid_traffic();
         "r1_range_droop":       test_r1_range_droop();
         "random":               test_random();
