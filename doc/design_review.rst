@@ -66,8 +66,9 @@ The table lists the findings of the first review.
        freeze, and a below-range code is a heavy-droop sample (Section 9.3).
      - droop / fault_parity, fault_above, fault_below, fault_stuck and
        fault_missing, each also raised during a heavy throttle;
-       top / droop_l4_fault_kinds; assertions ``LevelHeldWhileFaulty`` and
-       ``ReleaseRunClearedWhileFaulty`` of the droop unit
+       droop / stuck_mid_droop; top / droop_l4_fault_kinds; assertions
+       ``LevelHeldWhileFaulty`` and ``ReleaseRunClearedWhileFaulty`` of the
+       droop unit
    * - L5
      - Four sub-entries, the top one off, the next OFF refused, then a hint
        returns the module to ON with a sub-entry still off. A lower count
@@ -121,8 +122,8 @@ The table lists the findings of the first review.
      - medium
      - Latency is counted from the port sample that completes the detection
        condition, and the specification states the noise model (Section 9.2).
-     - droop / latency (2 cycles), droop / noise and droop / droops;
-       top / droop_throttle_latency
+     - droop / latency (2 cycles), droop / noise and droop / droops on the
+       noise model; top / droop_throttle_latency
    * - B5
      - Age compare, 12-way maximum and the cross-domain AND do not fit in S1.
      - medium
