@@ -70,7 +70,6 @@ package bdt_droop_stim_pkg;
     droop_t         droops[$];
     int             next_droop_id;
 
-    sensor_sample_t last;
     longint         spike_cycles[$];
     longint unsigned spikes;
     longint unsigned samples;
@@ -92,7 +91,6 @@ package bdt_droop_stim_pkg;
       plan_level.delete();
       plan_droop.delete();
       directed.delete();
-      last = '{valid: 1'b0, code: '0, parity: 1'b0, spike: 1'b0, droop_id: -1};
     endfunction
 
     function bit idle();
@@ -206,16 +204,13 @@ package bdt_droop_stim_pkg;
       int             droop_id = -1;
 
       if (directed.size() > 0) begin
-        sample = directed.pop_front();
-        last   = sample;
-        return sample;
+        return directed.pop_front();
       end
 
       // a cycle without a valid sample delays the plan
       if (valid_per_thousand < 1000 && $urandom_range(999, 0) >= valid_per_thousand) begin
         sample = '{valid: 1'b0, code: sensor_code_t'(noisy(nominal)), parity: 1'b0, spike: 1'b0,
                    droop_id: -1};
-        last   = sample;
         return sample;
       end
 
@@ -238,7 +233,6 @@ package bdt_droop_stim_pkg;
       sample.droop_id = droop_id;
       samples++;
       if (droop_id >= 0) note_droop_sample(droop_id, sample, cycle);
-      last = sample;
       return sample;
     endfunction
 

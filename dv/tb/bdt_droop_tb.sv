@@ -113,7 +113,6 @@ module bdt_droop_tb;
       tests.bench.cycle++;
     end
     rst_n = 1'b1;
-    tests.bench.end_reset();
   endtask
 
   // Asserts reset part-way through the current cycle and captures the

@@ -69,12 +69,10 @@ package bdt_droop_tb_pkg;
     sensor_code_t    drive_code  [MaxUnits];
     bit              drive_parity[MaxUnits];
     bit              clear_in    [MaxUnits];
-    sensor_sample_t  drive_sample[MaxUnits];
 
     // Cycle count from the first cycle after the first reset
     longint          cycle;
     longint          max_cycles;
-    bit              in_reset;
 
     // Outputs seen in the current and the previous cycle
     droop_out_t      seen      [MaxUnits];
@@ -98,8 +96,6 @@ package bdt_droop_tb_pkg;
     rise_t           pending_rise  [MaxUnits][$];
     int              latency_worst [3];
     longint unsigned latency_count [3];
-    longint unsigned latency_sum   [3];
-    int              latency_last;
 
     function new(input int unsigned num_units);
       this.num_units = num_units;
@@ -110,14 +106,11 @@ package bdt_droop_tb_pkg;
       first_error    = "";
       stop           = 1'b0;
       cycle          = 0;
-      in_reset       = 1'b1;
       compare_cycles = 0;
       unit_cycles    = 0;
-      latency_last   = -1;
       for (int l = 0; l < 3; l++) begin
         latency_worst[l] = -1;
         latency_count[l] = 0;
-        latency_sum[l]   = 0;
       end
       for (int u = 0; u < MaxUnits; u++) begin
         source[u]          = new(cfg);
@@ -185,12 +178,7 @@ package bdt_droop_tb_pkg;
     endfunction
 
     function void begin_reset();
-      in_reset = 1'b1;
       reset_units();
-    endfunction
-
-    function void end_reset();
-      in_reset = 1'b0;
     endfunction
 
     // ------------------------------------------------------------------------
@@ -201,7 +189,6 @@ package bdt_droop_tb_pkg;
     function void prepare();
       for (int u = 0; u < int'(num_units); u++) begin
         sensor_sample_t sample = source[u].next(cycle);
-        drive_sample[u] = sample;
         drive_valid[u]  = sample.valid;
         drive_code[u]   = sample.code;
         drive_parity[u] = sample.parity;
@@ -249,9 +236,7 @@ package bdt_droop_tb_pkg;
           rise_t rise = pending_rise[unit].pop_front();
           int    latency = int'(cycle - rise.sample_cycle);
           int    index = int'(now.throttle);
-          latency_last = latency;
           latency_count[index]++;
-          latency_sum[index] += longint'(latency);
           if (latency > latency_worst[index]) latency_worst[index] = latency;
         end
       end
