@@ -658,17 +658,3 @@ task automatic test_prog_reversal_off();
   drain(2000);
   report_figures();
 endtask
-
-// ============================================================================
-// Dispatch
-// ============================================================================
-
-task automatic run_prog_test(input string name);
-  case (name)
-    "prog_walk":         test_prog_walk();
-    "l5_walk_back":      test_l5_walk_back();
-    "prog_reversal_on":  test_prog_reversal_on();
-    "prog_reversal_off": test_prog_reversal_off();
-    default:             fail($sformatf("unknown test '%s'", name));
-  endcase
-endtask

@@ -109,6 +109,8 @@ module bdt_tb_top
   bdt_tb_core    cores [NumModules];
 
   string       test_name;
+  bit          test_names[string];
+  bit          test_started;
   int unsigned seed;
   longint      cycle;
   longint      cycle_limit;
@@ -605,32 +607,11 @@ module bdt_tb_top
     $display("bench setup %s, PREEMPT_EN %0d PROGRESSIVE_EN %0d DROOP_EN %0d, test %s, seed %0d",
              setup_name(SETUP), PREEMPT_EN, PROGRESSIVE_EN, DROOP_EN, test_name, seed);
 
-    case (test_name)
-      "droop_throttle_latency":      test_droop_throttle_latency();
-      "droop_l4_fault_kinds":        test_droop_l4_fault_kinds();
-      "droop_l6_fallback_mid_window": test_droop_l6_fallback_mid_window();
-      "droop_stuck_mid_scale":       test_droop_stuck_mid_scale();
-      "droop_l2_frozen_refusal":     test_droop_l2_frozen_refusal();
-      "droop_random":                test_droop_random();
-      "random":             test_random();
-      "reset_mid_traffic":  test_reset_mid_traffic();
-      "shared_one_side":    test_shared_one_side();
-      "on_off_cancel":      test_on_off_cancel();
-      "l1_off_then_two_on": test_l1_off_then_two_on();
-      "wake_all_64":        test_wake_all();
-      "o3_parking_race":    test_o3_parking_race();
-      "o4_back_to_back":    test_o4_back_to_back();
-      "sub_clk_follow":     test_sub_clk_follow();
-      "demand_level":       test_demand_level();
-      "b2_shared_latency":  test_b2_shared_latency();
-      "o1_held_hint":       test_o1_held_hint();
-      "hint_stuck":         test_hint_stuck();
-      "v1_alternate_acceptance": test_v1_alternate_acceptance();
-      "idle_thresholds":    test_idle_thresholds();
-      "hint_wake_latency":  test_hint_wake_latency();
-      default:              run_prog_test(test_name);
-    endcase
+    test_started = 1'b1;
+    if (!test_names.exists(test_name)) fail($sformatf("unknown test '%s'", test_name));
+  end
 
+  function automatic void finish_test();
     $display("  %0d cycles", cycle);
     if (mismatch_continue) $display("  differences from the model: %0d, of them on throttle_o: %0d",
                                     mismatches, throttle_mismatches);
@@ -638,6 +619,51 @@ module bdt_tb_top
                                         first_mismatch));
     $display("TEST PASSED");
     $finish;
+  endfunction
+
+  // ==========================================================================
+  // Tests
+  // ==========================================================================
+
+  // One process per test, so each compiles as a function of its own rather
+  // than all of them inlined into one.
+  `define BDT_TEST(NAME, TASK) \
+  initial begin \
+    test_names[NAME] = 1'b1; \
+    wait (test_started); \
+    if (test_name == NAME) begin \
+      TASK(); \
+      finish_test(); \
+    end \
   end
+
+  `BDT_TEST("droop_throttle_latency", test_droop_throttle_latency)
+  `BDT_TEST("droop_l4_fault_kinds", test_droop_l4_fault_kinds)
+  `BDT_TEST("droop_l6_fallback_mid_window", test_droop_l6_fallback_mid_window)
+  `BDT_TEST("droop_stuck_mid_scale", test_droop_stuck_mid_scale)
+  `BDT_TEST("droop_l2_frozen_refusal", test_droop_l2_frozen_refusal)
+  `BDT_TEST("droop_random", test_droop_random)
+  `BDT_TEST("random", test_random)
+  `BDT_TEST("reset_mid_traffic", test_reset_mid_traffic)
+  `BDT_TEST("shared_one_side", test_shared_one_side)
+  `BDT_TEST("on_off_cancel", test_on_off_cancel)
+  `BDT_TEST("l1_off_then_two_on", test_l1_off_then_two_on)
+  `BDT_TEST("wake_all_64", test_wake_all)
+  `BDT_TEST("o3_parking_race", test_o3_parking_race)
+  `BDT_TEST("o4_back_to_back", test_o4_back_to_back)
+  `BDT_TEST("sub_clk_follow", test_sub_clk_follow)
+  `BDT_TEST("demand_level", test_demand_level)
+  `BDT_TEST("b2_shared_latency", test_b2_shared_latency)
+  `BDT_TEST("o1_held_hint", test_o1_held_hint)
+  `BDT_TEST("hint_stuck", test_hint_stuck)
+  `BDT_TEST("v1_alternate_acceptance", test_v1_alternate_acceptance)
+  `BDT_TEST("idle_thresholds", test_idle_thresholds)
+  `BDT_TEST("hint_wake_latency", test_hint_wake_latency)
+  `BDT_TEST("prog_walk", test_prog_walk)
+  `BDT_TEST("l5_walk_back", test_l5_walk_back)
+  `BDT_TEST("prog_reversal_on", test_prog_reversal_on)
+  `BDT_TEST("prog_reversal_off", test_prog_reversal_off)
+
+  `undef BDT_TEST
 
 endmodule
