@@ -7,6 +7,7 @@ import argparse
 import os
 import re
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
@@ -17,11 +18,20 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 
+# Loops of more than four passes stay loops, so a testbench helper that scans
+# every module and entry is not unrolled into each of its callers. Unrolled,
+# the top-level bench came to a million lines of C++ and over 20 minutes of
+# compile time.
 VERILATOR_ARGS = [
     "--binary", "--assert", "--timing", "-j", "2",
     "--x-assign", "unique", "--x-initial", "unique",
+    "--unroll-count", "4",
     "-Wno-fatal", "+incdir+rtl",
 ]
+
+# Added with --coverage: line and branch points of every block, and the points
+# of cover properties and covergroups
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
 
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_][A-Za-z0-9_.-]*$")
 ERROR_PATTERN = re.compile(r"%Error|TEST FAILED|Assertion failed")
@@ -142,14 +152,33 @@ def kill_running():
                 pass
 
 
-def build_bench(name, bench, root, build_dir, log_dir):
+def source_size(root, filelist, seen=None):
+    """Bytes of the sources named by a file list and the lists it includes."""
+    seen = set() if seen is None else seen
+    path = root / filelist
+    if path in seen or not path.is_file():
+        return 0
+    seen.add(path)
+    total = 0
+    words = path.read_text(errors="replace").split()
+    for index, word in enumerate(words):
+        if word == "-f" and index + 1 < len(words):
+            total += source_size(root, words[index + 1], seen)
+        elif not word.startswith(("-", "+")) and (index == 0 or words[index - 1] != "-f"):
+            source = root / word
+            total += source.stat().st_size if source.is_file() else 0
+    return total
+
+
+def build_bench(name, bench, root, build_dir, log_dir, coverage=False):
     """Build one bench with Verilator; return (binary or None, message)."""
     mdir = build_dir / name
     log_path = log_dir / f"{name}.build.log"
     if not (root / bench["filelist"]).is_file():
         return None, f"file list {bench['filelist']} is missing"
-    command = ["verilator", *VERILATOR_ARGS, "-f", bench["filelist"],
-               "--top-module", bench["top"], "-Mdir", str(mdir), *bench["options"]]
+    command = ["verilator", *VERILATOR_ARGS, *(COVERAGE_ARGS if coverage else []),
+               "-f", bench["filelist"], "--top-module", bench["top"], "-Mdir", str(mdir),
+               *bench["options"]]
     start = time.time()
     code = run_logged(command, root, log_path, BUILD_TIMEOUT)
     binary = mdir / f"V{bench['top']}"
@@ -172,16 +201,20 @@ def check_log(log_path):
     return True, "", figures
 
 
-def run_test(binary, entry, root, log_dir, timeout):
+def run_test(binary, entry, root, log_dir, timeout, coverage_dir=None):
     """Run one test; return a dict with status pass, fail or timeout."""
     seed = entry["seed"]
-    log_path = log_dir / f"{entry['bench']}.{entry['test']}.{seed}.log"
+    stem = f"{entry['bench']}.{entry['test']}.{seed}"
+    log_path = log_dir / f"{stem}.log"
     command = [str(binary), f"+test={entry['test']}", f"+seed={seed}",
                f"+out_stem={relative(log_path.with_suffix(''))}",
                "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *entry["plusargs"]]
+    if coverage_dir is not None:
+        command.append(f"+verilator+coverage+file+{coverage_dir / (stem + '.dat')}")
+    start = time.time()
     code = run_logged(command, root, log_path, timeout)
     passed, reason, figures = check_log(log_path)
-    result = {"figures": figures, "log": relative(log_path)}
+    result = {"figures": figures, "log": relative(log_path), "seconds": time.time() - start}
     if code is None:
         return {**result, "status": "timeout", "reason": f"wall-clock limit of {timeout} s"}
     if code != 0 and not reason:
@@ -198,12 +231,17 @@ def relative(path):
         return str(path)
 
 
-def run_all(benches, tests, root, build_dir, log_dir, timeout, build_jobs, test_jobs, report):
+def run_all(benches, tests, root, build_dir, log_dir, timeout, build_jobs, test_jobs, report,
+            coverage_dir=None):
     """Build the benches the tests need and run the tests; report(entry, result) per test."""
-    needed = sorted({entry["bench"] for entry in tests})
+    # The largest benches take longest to build, so they start first.
+    needed = sorted({entry["bench"] for entry in tests},
+                    key=lambda name: (-source_size(root, benches[name]["filelist"]), name))
+    coverage = coverage_dir is not None
     results = []
     with ThreadPoolExecutor(build_jobs) as builders, ThreadPoolExecutor(test_jobs) as runners:
-        builds = {builders.submit(build_bench, name, benches[name], root, build_dir, log_dir): name
+        builds = {builders.submit(build_bench, name, benches[name], root, build_dir, log_dir,
+                                  coverage): name
                   for name in needed}
         pending = {}
         for future in as_completed(builds):
@@ -213,18 +251,33 @@ def run_all(benches, tests, root, build_dir, log_dir, timeout, build_jobs, test_
             for entry in (entry for entry in tests if entry["bench"] == name):
                 if binary is None:
                     result = {"status": "fail", "reason": f"bench {name} did not build",
-                              "figures": [], "log": ""}
+                              "figures": [], "log": "", "seconds": 0.0}
                     results.append((entry, result))
                     report(entry, result)
                 else:
                     pending[runners.submit(run_test, binary, entry, root, log_dir,
-                                           timeout)] = entry
+                                           timeout, coverage_dir)] = entry
         for future in as_completed(pending):
             entry = pending[future]
             result = future.result()
             results.append((entry, result))
             report(entry, result)
     return results
+
+
+def write_results(path, results, coverage_dir):
+    """One row per test: bench, test, seed, status, seconds and coverage data file."""
+    rows = ["# bench\ttest\tseed\tstatus\tseconds\tcoverage"]
+    for entry, result in sorted(results, key=lambda item: (item[0]["bench"], item[0]["test"],
+                                                           item[0]["seed"])):
+        data = "-"
+        if coverage_dir is not None:
+            candidate = coverage_dir / f"{entry['bench']}.{entry['test']}.{entry['seed']}.dat"
+            data = candidate.name if candidate.is_file() else "-"
+        rows.append("\t".join([entry["bench"], entry["test"], str(entry["seed"]),
+                               result["status"], f"{result['seconds']:.1f}", data]))
+    path.parent.mkdir(parents=True, exist_ok=True)
+    path.write_text("\n".join(rows) + "\n")
 
 
 # ============================================================================
@@ -243,6 +296,8 @@ def main():
     parser.add_argument("--build-jobs", type=int, default=4)
     parser.add_argument("--bench", action="append", help="run only this bench (repeatable)")
     parser.add_argument("--test", action="append", help="run only this test (repeatable)")
+    parser.add_argument("--coverage", action="store_true",
+                        help="build with line, branch and user coverage and keep each test's data")
     args = parser.parse_args()
 
     build_dir = (ROOT / args.build_dir).resolve()
@@ -263,7 +318,16 @@ def main():
     for key in sorted(set(known) - {(e["bench"], e["test"], e["seed"]) for e in tests}):
         print(f"NOTE  known failure {' '.join(map(str, key))} is not in this run")
 
+    # A coverage run starts from an empty folder, so no data of an older build
+    # or an earlier selection is merged with it.
+    coverage_dir = None
+    if args.coverage:
+        coverage_dir = build_dir / "coverage"
+        shutil.rmtree(coverage_dir, ignore_errors=True)
+        coverage_dir.mkdir(parents=True)
+
     counts = {"passed": 0, "failed": 0, "known": 0, "unlisted": 0}
+    start = time.time()
 
     def report(entry, result):
         key = (entry["bench"], entry["test"], entry["seed"])
@@ -283,15 +347,21 @@ def main():
                 detail += f"  (log: {result['log']})"
             if result["figures"]:
                 detail += "  " + "; ".join(result["figures"])
+        columns.append(f"{result['seconds']:.0f} s")
         print(f"{label:<10}  {'  '.join(columns)}  {detail}".rstrip(), flush=True)
 
     try:
-        run_all(benches, tests, ROOT, build_dir, log_dir, args.timeout,
-                args.build_jobs, args.jobs, report)
+        results = run_all(benches, tests, ROOT, build_dir, log_dir, args.timeout,
+                          args.build_jobs, args.jobs, report, coverage_dir)
     except KeyboardInterrupt:
         kill_running()
         raise
 
+    write_results(build_dir / "results.tsv", results, coverage_dir)
+    if coverage_dir is not None:
+        write_results(coverage_dir / "run.tsv", results, coverage_dir)
+    print(f"regression wall time {time.time() - start:.0f} s with {args.build_jobs} builds "
+          f"and {args.jobs} tests at once")
     if counts["known"]:
         print(f"{counts['known']} of the failures are listed known issues")
     print(f"{counts['passed']} passed, {counts['failed']} failed")
