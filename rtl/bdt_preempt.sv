@@ -60,8 +60,8 @@ module bdt_preempt
   // ==========================================================================
 
   // A hint still high at a full run sets the flag again in every cycle, and
-  // setting wins over a clear. A clear therefore takes effect only once the
-  // hint has dropped, so a hint that stays stuck is never let through.
+  // setting wins over a clear, so a hint that stays stuck is never let
+  // through. A clear during a new, shorter run takes effect at once.
   assign stuck_hit = hint_i & run_full;
   assign flag_d    = stuck_hit | (flag_q & ~flag_clear_i);
 
@@ -115,7 +115,6 @@ module bdt_preempt
     `BDT_ASSERT(FlagSetsAfterRun, run_ends[m] |=> flag_o[m])
     `BDT_ASSERT(FlagRisesOnlyAfterRun, !flag_o[m] && !run_ends[m] |=> !flag_o[m])
     `BDT_ASSERT(FlagSticky, flag_o[m] && !flag_clear_i[m] |=> flag_o[m])
-    `BDT_ASSERT(FlagKeptWhileHintHigh, flag_o[m] && hint_i[m] |=> flag_o[m])
 
     `BDT_COVER(HintFlagged, !flag_o[m] ##1 flag_o[m])
     `BDT_COVER(FlagCleared, flag_o[m] ##1 !flag_o[m])
