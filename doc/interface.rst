@@ -72,9 +72,9 @@ the progressive map are build-time constants of the package ``bdt_pkg``.
      - Candidate table, domain by entry
    * - ``PROGRESSIVE_MAP``
      - ``DefaultProgressiveMap``
-     - Module and sub-entry count of each progressive module
+     - Module and largest sub-entry count of each progressive module
    * - ``RESET_CONFIG``
-     - ``default_config(FLOORPLAN, PROGRESSIVE_EN)``
+     - ``default_config(FLOORPLAN, PROGRESSIVE_EN, PROGRESSIVE_MAP)``
      - Active configuration after reset
    * - ``PREEMPT_EN``
      - 1
@@ -147,7 +147,10 @@ three and 13 in four.
 
 The progressive modules are the L2 banks 60 to 63 with six sub-entries each
 and the vector register file 51 with four, in that order as rows 0 to 4 of
-``sub_clk_en_o``. A module's sub-entry count is fixed at build time.
+``sub_clk_en_o``. The count in the map is the module's number of sub-clocks
+and the largest count software may program. The count in use is a field of
+the configuration, reset to the map's count and changed through a commit
+(Section 11.2.5).
 
 The formal table has 11 modules in 4 domains of at most 6 entries.
 
@@ -1323,7 +1326,9 @@ takes effect at the end of its access-phase cycle, so a read in any later
 access phase sees it. Writes honour ``pstrb_i`` byte by byte: a field that
 spans two byte lanes is updated in each lane only where that lane's strobe
 is set. A write with every strobe low is a valid transfer that changes
-nothing. ``pprot_i`` is ignored, so every transfer is treated alike.
+nothing. ``pprot_i`` is ignored. A transfer is completed, refused or
+answered by its address, its direction and the commit state alone, whatever
+its privileged, secure and instruction bits.
 
 ``paddr_i[1:0]`` are ignored, and ``paddr_i[11:2]`` select the word.
 Reserved bits read as zero and ignore writes. Registers of a unit that the
@@ -1422,6 +1427,10 @@ of 1 clears a flag, a write of 0 has no effect).
      - ``SENSOR_KIND0`` to ``SENSOR_KIND3``
      - RO
      - Fault kinds of domains 4 x *i* to 4 x *i* + 3
+   * - 0x070
+     - ``SUB_COUNT``
+     - RW
+     - Sub-entry count of each progressive module, shadow (Section 11.2.5)
    * - 0x400 + 0x40 x *d* + 0x00 to 0x20
      - ``DOMAIN_SHADOW`` block of domain *d*
      - RW
@@ -1527,13 +1536,13 @@ values are those of the full build.
      - ``ENTRY``
      - RO
      - 0
-     - Queue position (code 2) or entry (codes 3 to 5) of the first failure
+     - Queue position (code 2), entry (codes 3 to 5) or progressive row (code 6) of the first failure
    * - ``COMMIT_RESULT``
      - [21:16]
      - ``MODULE``
      - RO
      - 0
-     - Module without an enabled entry (code 5), otherwise 0
+     - Module without an enabled entry (code 5) or of the failing row (code 6), otherwise 0
    * - ``AGING``
      - [7:0]
      - ``THRESHOLD``
@@ -1583,8 +1592,11 @@ The result codes of ``COMMIT_RESULT`` are listed below. ``DOMAIN``,
    * - 5
      - ``NO_DOMAIN``
      - Module ``MODULE`` has no enabled entry; ``DOMAIN`` and ``ENTRY`` give its first entry in the floorplan
+   * - 6
+     - ``SUB_COUNT``
+     - The sub-entry count of progressive row ``ENTRY`` is outside 1 to the row's count in ``PROGRESSIVE_MAP``; ``MODULE`` is the row's module and ``DOMAIN`` is 0
 
-Codes 6 to 15 are not used.
+Codes 7 to 15 are not used.
 
 11.2.2 Flags and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1615,9 +1627,11 @@ Codes 6 to 15 are not used.
 
 A write of 1 to an ``IRQ_STATUS`` bit clears it
 at the end of the access-phase cycle, unless the bit's set condition holds in
-that cycle, because setting wins over clearing. Bits 2 to 4 follow the flag
-registers, so software clears the flags first and the ``IRQ_STATUS`` bit
-afterwards. ``irq_o`` is high in exactly the cycles in which some bit reads
+that cycle, because setting wins over clearing. Bits 0 and 1 are set by an
+event and stay set until cleared. Bits 2 to 4 are set by level: they are set
+again at the end of every cycle in which one of their flags reads 1, so a
+clear has no effect while a flag stays set. Software clears the flags first
+and the ``IRQ_STATUS`` bit in a later transfer. ``irq_o`` is high in exactly the cycles in which some bit reads
 1 in both ``IRQ_STATUS`` and ``IRQ_ENABLE``. It comes from a register loaded
 with the next values of both, so it rises in the first cycle in which a set
 and enabled bit reads 1 and falls in the cycle after the clear or disable.
@@ -1814,6 +1828,38 @@ not part of the commit.
 Bits [31:24] are reserved. ``AGING``, ``MONITOR``, ``SENSOR_*`` and
 ``MODULE_CFG`` are written at any time, also while a commit is busy.
 
+11.2.5 Sub-entry counts
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``SUB_COUNT`` holds the sub-entry count of each row of the progressive map
+in the shadow set. Row *r* is row *r* of ``sub_clk_en_o``, and its count
+*P*\ :sub:`r` in ``PROGRESSIVE_MAP`` is the number of sub-clocks the module
+has (at most 8). A row is used when *r* is below ``NUM_PROGRESSIVE`` and
+``PROGRESSIVE_EN`` is 1. A read returns the shadow value, as for the
+``DOMAIN_SHADOW`` blocks.
+
+.. list-table:: ``SUB_COUNT`` fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Module in ``DefaultProgressiveMap``
+   * - [4 x *r* + 3 : 4 x *r*], *r* = 0 to 7
+     - ``count[r]``
+     - ``RESET_CONFIG.sub_count[r]``
+     - rows 0 to 3: L2 banks 60 to 63, reset 6; row 4: vector register file 51, reset 4
+
+The field of an unused row is reserved: it reads as zero and ignores writes,
+and the shadow and active sets hold zero there whatever ``RESET_CONFIG``
+says. The field of a used row holds any 4-bit value written to it; a value
+outside 1 to *P*\ :sub:`r` is found by the commit (code 6).
+
+The active counts go to the progressive sequencer. They change with the rest
+of the active set at the end of the swap cycle *s* (Section 11.4). A new
+count takes effect for a module only while it is fully off: a partly
+sequenced module keeps its old count until its sequence ends (Section 10).
+
 11.3 Default configuration
 --------------------------
 
@@ -1821,6 +1867,8 @@ Bits [31:24] are reserved. ``AGING``, ``MONITOR``, ``SENSOR_*`` and
 the weights below (per sub-entry where the progressive sequencer is present,
 whole module otherwise), and gives every domain normal budgets of 16 per cycle and
 32 per window in each direction, and fallback budgets of 12 and 24.
+``default_config`` takes the sub-entry counts from its progressive-map
+argument, ``DefaultProgressiveMap`` unless given.
 
 .. list-table:: Default weights
    :header-rows: 1
@@ -1860,9 +1908,11 @@ an elaboration check fails otherwise.
 11.4 Commit
 -----------
 
-The shadow set is the ``domain_cfg_t`` of every domain: queue order, entry
-enables and weights, normal and fallback budgets. It reaches the admission
-engine only through a commit, which validates it and, when it is valid,
+The shadow set is the ``domain_cfg_t`` of every domain (queue order, entry
+enables and weights, normal and fallback budgets) and the sub-entry counts
+of Section 11.2.5. A shadow write is a write to a ``DOMAIN_SHADOW`` block or
+to ``SUB_COUNT``. The set reaches the admission engine and the progressive
+sequencer only through a commit, which validates it and, when it is valid,
 swaps the whole set into the active set at a quiescent boundary.
 
 A commit rejects the shadow set when any of the rules below fails. An entry
@@ -1887,11 +1937,14 @@ set.
    * - 5
      - Every module that has an entry in the floorplan has at least one enabled entry
      - Module *m*
+   * - 6
+     - The sub-entry count of every used progressive row *r* lies in 1 to *P*\ :sub:`r`
+     - Row *r*
 
 The reported failure is the first in this order: domain 0 to
 ``NUM_DOMAINS`` - 1, and within a domain code 2, then code 3, then code 4,
 each at its lowest failing position or entry; after every domain, code 5 at
-the lowest failing module. Disabled entries and the weights of entries
+the lowest failing module, and then code 6 at the lowest failing row. Disabled entries and the weights of entries
 without a module are not checked. No rule relates the budgets to each other.
 
 A commit runs through the cycles below, with *c* the access phase of the
@@ -1910,13 +1963,13 @@ A commit runs through the cycles below, with *c* the access phase of the
    * - *c* + 2 + *d*
      - The second check stage keeps the first failure so far and collects the modules with an enabled entry in domain *d*
    * - *r* = *c* + *D* + 2
-     - Decision: code 5 is checked over the collected modules. On a rejection, at the end of *r* ``BUSY`` clears, ``COMMIT_RESULT`` takes the code and location and ``IRQ_STATUS.REJECTED`` is set. On a valid set, ``HOLD`` is set at the end of *r*
+     - Decision: code 5 is checked over the collected modules and code 6 over the sub-entry counts. On a rejection, at the end of *r* ``BUSY`` clears, ``COMMIT_RESULT`` takes the code and location and ``IRQ_STATUS.REJECTED`` is set. On a valid set, ``HOLD`` is set at the end of *r*
    * - *r* + 1
      - First held cycle. S1 and the bypass accept nothing
    * - *s*
      - Swap cycle: the first held cycle in which S2 is empty, *r* + 1 when no domain accepted anything in *r*, *r* + 2 otherwise. S1 and the bypass accept nothing. At the end of *s* the active set takes the shadow set, ``HOLD`` and ``BUSY`` clear, ``COMMIT_RESULT`` becomes code 1 and ``IRQ_STATUS.DONE`` is set
    * - *s* + 1
-     - S1 and S2 use the new set. The fit bits are 0, because they were computed under the hold
+     - S1 and S2 use the new set, and the sequencer sees the new sub-entry counts. The fit bits are 0, because they were computed under the hold
    * - *s* + 2
      - The bypass may accept again, with fit bits computed under the new set
 
@@ -1928,10 +1981,10 @@ strobes. A ``CTRL`` write with ``COMMIT`` set in that interval is ignored
 without error, and its ``CLEAR`` bit still acts. Reads of the shadow set
 are allowed while busy.
 
-Requests, ages, heads and the window history survive a commit, and pending
-requests are scanned under the new set. In cycle *s* + 1, a domain whose
-queue order, entry classes or candidates differ from those of *s* accepts
-nothing, because S1 reloads its copy of the scan order in that cycle. The
+Requests, ages, heads, the window history and the sequence position of
+every progressive module survive a commit, and pending requests are scanned
+under the new set. In cycle *s* + 1, a domain whose queue order, entry
+classes or candidates differ from those of *s* accepts nothing, because S1 reloads its copy of the scan order in that cycle. The
 hold raises no freeze and no fallback, and a commit changes no counter.
 
 11.5 Telemetry
@@ -1999,7 +2052,7 @@ counters stay, but ``THROTTLE`` stays zero without the droop loop.
    * - ``DROOP_EN``
      - ``SENSOR_FAULT``, ``SENSOR_THRESHOLD``, ``SENSOR_RANGE``, ``SENSOR_RUN``, ``SENSOR_STUCK``, ``SENSOR_MISSING``, ``SENSOR_KIND0`` to ``SENSOR_KIND3``, bit 4 of ``IRQ_STATUS`` and ``IRQ_ENABLE``
    * - ``PROGRESSIVE_EN``
-     - None; the sequencer has no register
+     - ``SUB_COUNT``; no row is used, so code 6 never occurs
 
 The addresses of removed registers stay mapped, so a read or write of them
 completes without error, except a write to a read-only ``SENSOR_KIND``
@@ -2008,8 +2061,9 @@ register.
 11.7 Reset
 ----------
 
-While ``rst_ni`` is low the shadow and active sets, ``AGING``, ``MONITOR``,
-``SENSOR_*`` and ``MODULE_CFG`` hold ``RESET_CONFIG``, ``BUSY`` and
+While ``rst_ni`` is low the shadow and active sets (sub-entry counts
+included), ``AGING``, ``MONITOR``, ``SENSOR_*`` and ``MODULE_CFG`` hold
+``RESET_CONFIG``, with reserved fields at zero, ``BUSY`` and
 ``HOLD`` are clear, ``COMMIT_RESULT``, ``IRQ_STATUS``, ``IRQ_ENABLE`` and
 every telemetry counter are zero, no flag clear is asserted and ``irq_o`` is
 low. A reset in the middle of a commit abandons it. The first transfer after
@@ -2042,6 +2096,10 @@ requirements name.
      - Rejected with code and location, active set unchanged
    * - Commit while transitions are pending
      - Pending requests survive and are admitted once under the new set
+   * - Sub-entry count committed while its module is partly sequenced
+     - The module ends its sequence with the old count and takes the new count while fully off
+   * - Sub-entry count outside 1 to the map's count
+     - Commit rejected with code 6 and the row, active set unchanged
    * - Budget tightened mid-window
      - The window keeps its real history, so admission pauses until the history fits
 
