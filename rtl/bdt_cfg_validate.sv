@@ -5,10 +5,13 @@
 module bdt_cfg_validate
   import bdt_pkg::*;
 #(
-  parameter int unsigned NUM_MODULES = MaxModules,
-  parameter int unsigned NUM_DOMAINS = MaxDomains,
-  parameter int unsigned NUM_ENTRIES = MaxEntries,
-  parameter floorplan_t  FLOORPLAN   = DefaultFloorplan
+  parameter int unsigned      NUM_MODULES     = MaxModules,
+  parameter int unsigned      NUM_DOMAINS     = MaxDomains,
+  parameter int unsigned      NUM_ENTRIES     = MaxEntries,
+  parameter int unsigned      NUM_PROGRESSIVE = DefaultNumProgressive,
+  parameter floorplan_t       FLOORPLAN       = DefaultFloorplan,
+  parameter progressive_map_t PROGRESSIVE_MAP = DefaultProgressiveMap,
+  parameter bit               PROGRESSIVE_EN  = 1'b1
 ) (
   input  logic                          clk_i,
   // Assertions sample the reset in their disable condition
@@ -19,6 +22,8 @@ module bdt_cfg_validate
   // Order fields and entries past NUM_ENTRIES are zero and not read
   /* verilator lint_off UNUSEDSIGNAL */
   input  domain_cfg_t [NUM_DOMAINS-1:0] shadow_i,
+  // Unused progressive rows are zero and not read
+  input  sub_count_array_t              sub_count_i,
   /* verilator lint_on UNUSEDSIGNAL */
   output logic                          decide_o,
   output commit_result_t                result_o
@@ -62,6 +67,19 @@ module bdt_cfg_validate
   localparam location_table_t FirstLocation = first_locations();
 
   localparam domain_id_t LastDomain = domain_id_t'(NUM_DOMAINS - 1);
+
+  typedef logic [MaxProgressive-1:0] row_mask_t;
+
+  function automatic row_mask_t used_rows();
+    row_mask_t used;
+    used = '0;
+    for (int unsigned r = 0; r < NUM_PROGRESSIVE && r < MaxProgressive; r++) begin
+      used[r] = PROGRESSIVE_EN;
+    end
+    return used;
+  endfunction
+
+  localparam row_mask_t UsedRow = used_rows();
 
   // ==========================================================================
   // Priority encoder
@@ -164,17 +182,47 @@ module bdt_cfg_validate
   end
 
   // ==========================================================================
-  // Decision: modules without an enabled entry
+  // Sub-entry counts
+  // ==========================================================================
+
+  // The shadow is stable from the cycle after the request, so the registered
+  // failures are final well before the decision.
+  row_mask_t sub_fail_d, sub_fail_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < MaxProgressive; r++) begin
+      sub_fail_d[r] = UsedRow[r]
+                   && ((sub_count_i[r] == '0) || (sub_count_i[r] > PROGRESSIVE_MAP[r].sub_count));
+    end
+  end
+
+  // ==========================================================================
+  // Decision: modules without an enabled entry, then sub-entry counts
   // ==========================================================================
 
   logic [NUM_MODULES-1:0] uncovered;
   commit_result_t         module_result;
+  commit_result_t         row_result;
+
+  always_comb begin
+    row_result = '{module_id: '0, entry: '0, domain: '0, code: CommitDone};
+    for (int r = MaxProgressive - 1; r >= 0; r--) begin
+      if (sub_fail_q[r]) begin
+        row_result = '{
+          module_id: PROGRESSIVE_MAP[r].module_id,
+          entry:     entry_id_t'(r),
+          domain:    '0,
+          code:      CommitSubCount
+        };
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned m = 0; m < NUM_MODULES; m++) begin
       uncovered[m] = FirstLocation[m].present && !covered_q[m];
     end
-    module_result = '{module_id: '0, entry: '0, domain: '0, code: CommitDone};
+    module_result = row_result;
     for (int m = NUM_MODULES - 1; m >= 0; m--) begin
       if (uncovered[m]) begin
         module_result = '{
@@ -202,6 +250,7 @@ module bdt_cfg_validate
       normal_fail_q   <= '0;
       fallback_fail_q <= '0;
       enabled_q       <= '0;
+      sub_fail_q      <= '0;
       check_q         <= 1'b0;
       check_index_q   <= '0;
       decide_q        <= 1'b0;
@@ -213,6 +262,7 @@ module bdt_cfg_validate
       normal_fail_q   <= normal_fail_d;
       fallback_fail_q <= fallback_fail_d;
       enabled_q       <= enabled_d;
+      sub_fail_q      <= sub_fail_d;
       check_q         <= run_q;
       check_index_q   <= index_q;
       decide_q        <= check_q && (check_index_q == LastDomain);
@@ -241,12 +291,15 @@ module bdt_cfg_validate
 
   `BDT_ASSERT_INIT(ValidateDomainsFit, NUM_DOMAINS >= 1 && NUM_DOMAINS <= MaxDomains)
   `BDT_ASSERT_INIT(ValidateEntriesFit, NUM_ENTRIES >= 1 && NUM_ENTRIES <= MaxEntries)
+  `BDT_ASSERT_INIT(ValidateRowsFit, NUM_PROGRESSIVE <= MaxProgressive)
 
   `BDT_ASSERT(StartOnlyWhenIdle, start_i |-> !run_q && !check_q && !decide_q)
   `BDT_ASSERT(DecideAfterLastDomain, decide_o |-> $past(check_q && check_index_q == LastDomain))
   `BDT_ASSERT(ResultCodeLegal, decide_o |-> result_o.code inside {CommitDone, CommitOrder,
                                                                  CommitWeightNormal,
                                                                  CommitWeightFallback,
-                                                                 CommitNoDomain})
+                                                                 CommitNoDomain,
+                                                                 CommitSubCount})
+  `BDT_ASSERT(SubCountStableWhileChecking, run_q |-> $stable(sub_count_i))
 
 endmodule

@@ -113,7 +113,7 @@ package bdt_pkg;
   typedef fp_entry_t [MaxEntries-1:0] fp_row_t;
   typedef fp_row_t [MaxDomains-1:0]   floorplan_t;
 
-  // Progressive module and its sub-entry count (build-time constant)
+  // Progressive module and its number of sub-clocks, the largest count in use
   typedef struct packed {
     module_id_t module_id;
     sub_count_t sub_count;
@@ -356,14 +356,17 @@ package bdt_pkg;
     sensor_count_t missing_count;    // cycles without a valid sample for a fault, 0 off
   } droop_cfg_t;
 
-  typedef domain_cfg_t [MaxDomains-1:0] domain_cfg_array_t;
-  typedef module_cfg_t [MaxModules-1:0] module_cfg_array_t;
+  typedef domain_cfg_t [MaxDomains-1:0]     domain_cfg_array_t;
+  typedef module_cfg_t [MaxModules-1:0]     module_cfg_array_t;
+  // Sub-entry counts in use, in progressive-map row order
+  typedef sub_count_t  [MaxProgressive-1:0] sub_count_array_t;
 
   typedef struct packed {
     domain_cfg_array_t domain;
     module_cfg_array_t module_cfg;
     global_cfg_t       global_cfg;
     droop_cfg_t        droop_cfg;
+    sub_count_array_t  sub_count;
   } config_t;
 
   // --------------------------------------------------------------------------
@@ -382,10 +385,12 @@ package bdt_pkg;
     CommitOrder          = 4'd2,
     CommitWeightNormal   = 4'd3,
     CommitWeightFallback = 4'd4,
-    CommitNoDomain       = 4'd5
+    CommitNoDomain       = 4'd5,
+    CommitSubCount       = 4'd6
   } commit_code_e;
 
-  // Entry is a queue position for CommitOrder and an entry otherwise.
+  // Entry is a queue position for CommitOrder, a progressive row for
+  // CommitSubCount and an entry otherwise.
   typedef struct packed {
     module_id_t   module_id;
     entry_id_t    entry;
@@ -486,12 +491,17 @@ package bdt_pkg;
     missing_count:   sensor_count_t'(64)
   };
 
-  function automatic config_t default_config(input floorplan_t fp, input bit progressive);
+  function automatic config_t default_config(
+      input floorplan_t fp, input bit progressive,
+      input progressive_map_t progressive_map = DefaultProgressiveMap);
     config_t cfg;
     cfg.domain     = default_domain_cfg(fp, progressive);
     cfg.global_cfg = DefaultGlobalCfg;
     cfg.droop_cfg  = DefaultDroopCfg;
     for (int unsigned m = 0; m < MaxModules; m++) cfg.module_cfg[m] = DefaultModuleCfg;
+    for (int unsigned r = 0; r < MaxProgressive; r++) begin
+      cfg.sub_count[r] = progressive_map[r].sub_count;
+    end
     return cfg;
   endfunction
 

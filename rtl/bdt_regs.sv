@@ -5,14 +5,16 @@
 module bdt_regs
   import bdt_pkg::*;
 #(
-  parameter int unsigned NUM_MODULES    = MaxModules,
-  parameter int unsigned NUM_DOMAINS    = MaxDomains,
-  parameter int unsigned NUM_ENTRIES    = MaxEntries,
-  parameter floorplan_t  FLOORPLAN      = DefaultFloorplan,
-  parameter config_t     RESET_CONFIG   = DefaultConfig,
-  parameter bit          PREEMPT_EN     = 1'b1,
-  parameter bit          PROGRESSIVE_EN = 1'b1,
-  parameter bit          DROOP_EN       = 1'b1
+  parameter int unsigned      NUM_MODULES     = MaxModules,
+  parameter int unsigned      NUM_DOMAINS     = MaxDomains,
+  parameter int unsigned      NUM_ENTRIES     = MaxEntries,
+  parameter int unsigned      NUM_PROGRESSIVE = DefaultNumProgressive,
+  parameter floorplan_t       FLOORPLAN       = DefaultFloorplan,
+  parameter progressive_map_t PROGRESSIVE_MAP = DefaultProgressiveMap,
+  parameter config_t          RESET_CONFIG    = DefaultConfig,
+  parameter bit               PREEMPT_EN      = 1'b1,
+  parameter bit               PROGRESSIVE_EN  = 1'b1,
+  parameter bit               DROOP_EN        = 1'b1
 ) (
   input  logic                                              clk_i,
   // Gates the ready and samples the reset in assertions
@@ -40,6 +42,7 @@ module bdt_regs
   output module_cfg_t   [  NUM_MODULES-1:0]                 module_cfg_o,
   output global_cfg_t                                       global_cfg_o,
   output droop_cfg_t                                        droop_cfg_o,
+  output sub_count_t    [NUM_PROGRESSIVE-1:0]               sub_count_o,
 
   // Commit hold
   input  logic                                              s2_busy_i,
@@ -90,6 +93,7 @@ module bdt_regs
   localparam int unsigned WordSensorMissing = 'h050 / 4;
   localparam int unsigned WordSensorKind0   = 'h060 / 4;
   localparam int unsigned SensorKindWords   = 4;
+  localparam int unsigned WordSubCount      = 'h070 / 4;
 
   // Words of a domain shadow block
   localparam int unsigned ShadowOrder0         = 0;
@@ -137,6 +141,19 @@ module bdt_regs
   localparam domain_cfg_array_t DomainLegal = domain_legal();
   localparam domain_cfg_array_t DomainReset = RESET_CONFIG.domain & DomainLegal;
 
+  // Only rows of the map that the build steps hold a count.
+  function automatic sub_count_array_t sub_count_legal();
+    sub_count_array_t mask;
+    mask = '0;
+    for (int unsigned r = 0; r < NUM_PROGRESSIVE && r < MaxProgressive; r++) begin
+      if (PROGRESSIVE_EN) mask[r] = '1;
+    end
+    return mask;
+  endfunction
+
+  localparam sub_count_array_t SubCountLegal = sub_count_legal();
+  localparam sub_count_array_t SubCountReset = RESET_CONFIG.sub_count & SubCountLegal;
+
   // Same rules as the commit check, applied once to the reset set
   function automatic bit reset_set_valid();
     logic [MaxModules-1:0] present;
@@ -174,12 +191,30 @@ module bdt_regs
         end
       end
     end
+    for (int unsigned r = 0; r < MaxProgressive; r++) begin
+      if (SubCountLegal[r] != '0) begin
+        if (SubCountReset[r] == '0 || SubCountReset[r] > PROGRESSIVE_MAP[r].sub_count) return 1'b0;
+      end
+    end
     return (present & ~covered) == '0;
+  endfunction
+
+  // Every used row of the map must fit the sub-clock enables.
+  function automatic bit progressive_map_valid();
+    for (int unsigned r = 0; r < MaxProgressive; r++) begin
+      if (SubCountLegal[r] != '0) begin
+        if (PROGRESSIVE_MAP[r].sub_count == '0) return 1'b0;
+        if (int'(PROGRESSIVE_MAP[r].sub_count) > MaxSubEntries) return 1'b0;
+      end
+    end
+    return 1'b1;
   endfunction
 
   `BDT_ASSERT_INIT(ResetConfigValid, reset_set_valid())
   `BDT_ASSERT_INIT(RegsModulesFit, NUM_MODULES >= 1 && NUM_MODULES <= MaxModules)
   `BDT_ASSERT_INIT(RegsDomainsFit, NUM_DOMAINS >= 1 && NUM_DOMAINS <= MaxDomains)
+  `BDT_ASSERT_INIT(RegsRowsFit, NUM_PROGRESSIVE >= 1 && NUM_PROGRESSIVE <= MaxProgressive)
+  `BDT_ASSERT_INIT(RegsProgressiveMapValid, progressive_map_valid())
 
   // ==========================================================================
   // Register layouts
@@ -320,6 +355,7 @@ module bdt_regs
   logic mapped;
   logic read_only;
   logic shadow_refused;
+  logic page_sub_count;
   logic error;
   logic busy;
 
@@ -332,7 +368,7 @@ module bdt_regs
       end
       WordCtrl, WordIrqStatus, WordIrqEnable, WordAging, WordMonitor, WordAccessFlag0,
       WordAccessFlag1, WordHintFlag0, WordHintFlag1, WordSensorFault, WordSensorThresh,
-      WordSensorRange, WordSensorRun, WordSensorStuck, WordSensorMissing: begin
+      WordSensorRange, WordSensorRun, WordSensorStuck, WordSensorMissing, WordSubCount: begin
         low_mapped = 1'b1;
       end
       WordSensorKind0, WordSensorKind0 + 1, WordSensorKind0 + 2, WordSensorKind0 + 3: begin
@@ -350,7 +386,8 @@ module bdt_regs
   assign mapped = (page_low && low_mapped) || (page_shadow && shadow_mapped)
                || (page_module && module_mapped) || (page_telemetry && telemetry_mapped);
   assign read_only      = (page_low && low_read_only) || page_telemetry;
-  assign shadow_refused = page_shadow && busy;
+  assign page_sub_count = page_low && (int'(low_index) == WordSubCount);
+  assign shadow_refused = (page_shadow || page_sub_count) && busy;
   assign error          = !mapped || (pwrite_i && (read_only || shadow_refused));
 
   logic write_ok;
@@ -481,6 +518,30 @@ module bdt_regs
 
   assign domain_cfg_o = active_q;
 
+  // Sub-entry counts, one 4-bit field per map row
+  sub_count_array_t sub_shadow_d, sub_shadow_q;
+  sub_count_array_t sub_active_q;
+  logic             sub_write_enable;
+
+  assign sub_write_enable = low_write && page_sub_count;
+
+  always_comb begin
+    sub_shadow_d = sub_shadow_q;
+    if (sub_write_enable) sub_shadow_d = sub_count_array_t'(low_merged) & SubCountLegal;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sub_shadow_q <= SubCountReset;
+      sub_active_q <= SubCountReset;
+    end else begin
+      sub_shadow_q <= sub_shadow_d;
+      if (swap) sub_active_q <= sub_shadow_q;
+    end
+  end
+
+  assign sub_count_o = sub_active_q[NUM_PROGRESSIVE-1:0];
+
   // ==========================================================================
   // Commit
   // ==========================================================================
@@ -501,17 +562,21 @@ module bdt_regs
   assign rejected       = decide && (check_result.code != CommitDone);
 
   bdt_cfg_validate #(
-    .NUM_MODULES(NUM_MODULES),
-    .NUM_DOMAINS(NUM_DOMAINS),
-    .NUM_ENTRIES(NUM_ENTRIES),
-    .FLOORPLAN  (FLOORPLAN)
+    .NUM_MODULES    (NUM_MODULES),
+    .NUM_DOMAINS    (NUM_DOMAINS),
+    .NUM_ENTRIES    (NUM_ENTRIES),
+    .NUM_PROGRESSIVE(NUM_PROGRESSIVE),
+    .FLOORPLAN      (FLOORPLAN),
+    .PROGRESSIVE_MAP(PROGRESSIVE_MAP),
+    .PROGRESSIVE_EN (PROGRESSIVE_EN)
   ) u_validate (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .start_i (start),
-    .shadow_i(shadow_q),
-    .decide_o(decide),
-    .result_o(check_result)
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (start),
+    .shadow_i   (shadow_q),
+    .sub_count_i(sub_shadow_q),
+    .decide_o   (decide),
+    .result_o   (check_result)
   );
 
   always_comb begin
@@ -692,6 +757,7 @@ module bdt_regs
                                      droop_cfg_q.persistence};
       WordSensorStuck:   low_data = word_t'(droop_cfg_q.stuck_count);
       WordSensorMissing: low_data = word_t'(droop_cfg_q.missing_count);
+      WordSubCount:      low_data = word_t'(sub_shadow_q);
       default: begin
         for (int unsigned i = 0; i < SensorKindWords; i++) begin
           if (int'(low_index) == WordSensorKind0 + i) begin
@@ -705,7 +771,10 @@ module bdt_regs
       end
     endcase
     // Sensor registers of a build without the droop loop read as zero
-    if (!DROOP_EN && (int'(low_index) >= WordSensorThresh)) low_data = '0;
+    if (!DROOP_EN && (int'(low_index) >= WordSensorThresh)
+        && (int'(low_index) < WordSensorKind0 + SensorKindWords)) begin
+      low_data = '0;
+    end
   end
 
   always_comb begin
@@ -762,11 +831,23 @@ module bdt_regs
 
   // Commit
   `BDT_ASSERT(NoShadowWriteWhileBusy, shadow_write_enable != '0 |-> !busy)
+  `BDT_ASSERT(NoSubCountWriteWhileBusy, sub_write_enable |-> !busy)
+  `BDT_ASSERT(RefusedWhileBusy, busy && write && (page_shadow || page_sub_count) |-> pslverr_o)
   `BDT_ASSERT(ShadowStableWhileBusy, busy |=> $stable(shadow_q))
+  `BDT_ASSERT(SubCountStableWhileBusy, busy |=> $stable(sub_shadow_q))
   `BDT_ASSERT(SwapOnlyWhenQuiet, swap |-> hold_o && !s2_busy_i)
   `BDT_ASSERT(ActiveChangesOnlyInSwap, active_q != $past(active_q) |-> $past(swap))
+  `BDT_ASSERT(SubCountChangesOnlyInSwap, sub_active_q != $past(sub_active_q) |-> $past(swap))
+  `BDT_ASSERT(SubCountLegalOnly, (sub_shadow_q & ~SubCountLegal) == '0)
+  `BDT_ASSERT(BusyFromRequest, start |=> busy)
+  `BDT_ASSERT(RejectEndsCommit, rejected |=> !busy && result_q.code == $past(check_result.code))
+  `BDT_ASSERT(SwapEndsCommit, swap |=> !busy && !hold_o && result_q.code == CommitDone)
   `BDT_ASSERT(HoldOnlyWhileBusy, hold_o |-> busy)
   `BDT_ASSERT(DecideOnlyWhileChecking, decide |-> state_q == CommitCheck)
   `BDT_ASSERT(ShadowFieldsLegal, (shadow_q & ~DomainLegal[NUM_DOMAINS-1:0]) == '0)
+
+  `BDT_COVER(CommitSwapped, swap)
+  `BDT_COVER(CommitRejected, rejected)
+  `BDT_COVER(SwapWaitsForS2, hold_o && s2_busy_i)
 
 endmodule

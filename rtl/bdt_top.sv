@@ -13,7 +13,9 @@ module bdt_top
   parameter progressive_map_t PROGRESSIVE_MAP = DefaultProgressiveMap,
   parameter bit               PREEMPT_EN      = 1'b1,
   parameter bit               PROGRESSIVE_EN  = 1'b1,
-  parameter config_t          RESET_CONFIG    = default_config(FLOORPLAN, PROGRESSIVE_EN),
+  parameter config_t          RESET_CONFIG    = default_config(
+      FLOORPLAN, PROGRESSIVE_EN, PROGRESSIVE_MAP
+  ),
   parameter bit               DROOP_EN        = 1'b1
 ) (
   input  logic                                                  clk_i,
@@ -64,6 +66,8 @@ module bdt_top
   // The reduced build has no droop loop to configure
   /* verilator lint_off UNUSEDSIGNAL */
   droop_cfg_t                                        droop_cfg;
+  // Sub-entry counts in use; bdt_avail has no input for them yet
+  sub_count_t    [NUM_PROGRESSIVE-1:0]               sub_count;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                                              hold;
   logic          [NUM_MODULES-1:0]                   access_flag;
@@ -258,14 +262,16 @@ module bdt_top
   assign access_flag = chatter | stuck;
 
   bdt_regs #(
-    .NUM_MODULES   (NUM_MODULES),
-    .NUM_DOMAINS   (NUM_DOMAINS),
-    .NUM_ENTRIES   (NUM_ENTRIES),
-    .FLOORPLAN     (FLOORPLAN),
-    .RESET_CONFIG  (RESET_CONFIG),
-    .PREEMPT_EN    (PREEMPT_EN),
-    .PROGRESSIVE_EN(PROGRESSIVE_EN),
-    .DROOP_EN      (DROOP_EN)
+    .NUM_MODULES    (NUM_MODULES),
+    .NUM_DOMAINS    (NUM_DOMAINS),
+    .NUM_ENTRIES    (NUM_ENTRIES),
+    .NUM_PROGRESSIVE(NUM_PROGRESSIVE),
+    .FLOORPLAN      (FLOORPLAN),
+    .PROGRESSIVE_MAP(PROGRESSIVE_MAP),
+    .RESET_CONFIG   (RESET_CONFIG),
+    .PREEMPT_EN     (PREEMPT_EN),
+    .PROGRESSIVE_EN (PROGRESSIVE_EN),
+    .DROOP_EN       (DROOP_EN)
   ) u_regs (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -283,6 +289,7 @@ module bdt_top
     .module_cfg_o     (module_cfg),
     .global_cfg_o     (global_cfg),
     .droop_cfg_o      (droop_cfg),
+    .sub_count_o      (sub_count),
     .s2_busy_i        (s2_busy),
     .hold_o           (hold),
     .access_flag_i    (access_flag),
