@@ -28,6 +28,7 @@
 #define BDT_SENSOR_STUCK            0x04Cu
 #define BDT_SENSOR_MISSING          0x050u
 #define BDT_SENSOR_KIND(i)          (0x060u + 0x4u * (i))
+#define BDT_SUB_COUNT               0x070u
 
 /* Flag words: module m is bit (m % 32) of word (m / 32) */
 #define BDT_ACCESS_FLAG(m)          (BDT_ACCESS_FLAG0 + 0x4u * ((m) / 32u))
@@ -94,6 +95,7 @@
 #define BDT_COMMIT_WEIGHT_NORMAL    3u
 #define BDT_COMMIT_WEIGHT_FALLBACK  4u
 #define BDT_COMMIT_NO_DOMAIN        5u
+#define BDT_COMMIT_SUB_COUNT        6u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define BDT_IRQ_DONE                (1u << 0)
@@ -175,6 +177,10 @@
 #define BDT_MODULE_SETTLE_MASK      0x003F0000u
 #define BDT_MODULE_DEGLITCH_SHIFT   22u
 #define BDT_MODULE_DEGLITCH_MASK    0x00C00000u
+
+/* SUB_COUNT: progressive row r is nibble r */
+#define BDT_SUB_COUNT_SHIFT(r)      (4u * (r))
+#define BDT_SUB_COUNT_MASK(r)       (0xFu << BDT_SUB_COUNT_SHIFT(r))
 
 /* RAMP_UP and RAMP_DOWN */
 #define BDT_RAMP_MASK               0x0000FFFFu
