@@ -52,11 +52,13 @@ The table lists the findings of the first review.
      - A shadow write lands in a domain that the commit has already
        validated. The swap copies an unchecked weight above its budget.
      - high
-     - Shadow writes are refused with PSLVERR and a busy bit is set from the
-       commit request to the swap or rejection (Section 11.4).
-     - Assertions ``NoShadowWriteWhileBusy`` and ``ShadowStableWhileBusy``
-       in the register unit, not yet run by a passing test; top-level commit
-       tests not yet written
+     - Shadow writes, to the domain blocks and to ``SUB_COUNT``, are refused
+       with PSLVERR and a busy bit is set from the commit request to the swap
+       or rejection (Section 11.4).
+     - Assertions ``NoShadowWriteWhileBusy``, ``NoSubCountWriteWhileBusy``,
+       ``RefusedWhileBusy``, ``ShadowStableWhileBusy`` and
+       ``SubCountStableWhileBusy`` in the register unit, not yet run by a
+       regression test; top-level commit tests not yet written
    * - L4
      - Heavy throttle is active and the code falls below range, pins at zero
        or fails parity. Taking the sensor out of the loop lifts the throttle
@@ -168,8 +170,9 @@ The table lists the findings of the first review.
      - high
      - The quiescent boundary is S1 and S2 empty under the commit hold, and
        registered requests carry no configuration (Section 11.4).
-     - adm / hold_quiescent for the engine; assertions ``SwapOnlyWhenQuiet``
-       and ``ActiveChangesOnlyInSwap`` in the register unit and
+     - adm / hold_quiescent for the engine; assertions ``SwapOnlyWhenQuiet``,
+       ``ActiveChangesOnlyInSwap`` and ``SubCountChangesOnlyInSwap`` in the
+       register unit and
        ``NoAcceptUnderHold`` at the top level, not yet run by a passing test;
        top-level commit tests not yet written
 
