@@ -86,10 +86,13 @@ module bdt_cfg_validate
   // ==========================================================================
 
   function automatic entry_id_t first_set(input entry_mask_t mask);
-    entry_id_t index;
+    entry_mask_t below;
+    entry_id_t   index;
+    below = mask << 1;
+    for (int unsigned span = 1; span < NUM_ENTRIES; span = span * 2) below |= below << span;
     index = '0;
-    for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
-      if (mask[e]) index = entry_id_t'(e);
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      index |= {EntryIdWidth{mask[e] && !below[e]}} & entry_id_t'(e);
     end
     return index;
   endfunction
@@ -201,20 +204,27 @@ module bdt_cfg_validate
   // ==========================================================================
 
   logic [NUM_MODULES-1:0] uncovered;
+  logic [NUM_MODULES-1:0] uncovered_below;
+  logic [NUM_MODULES-1:0] uncovered_first;
+  row_mask_t              row_below;
+  row_mask_t              row_first;
   commit_result_t         module_result;
   commit_result_t         row_result;
 
+  // The lowest set bit is found with a prefix OR and the result is an AND-OR
+  // of one-hot terms, so the decision path stays logarithmic in the module
+  // count instead of becoming a 64-deep priority chain.
   always_comb begin
+    row_below = sub_fail_q << 1;
+    for (int unsigned span = 1; span < MaxProgressive; span = span * 2) begin
+      row_below |= row_below << span;
+    end
+    row_first  = sub_fail_q & ~row_below;
     row_result = '{module_id: '0, entry: '0, domain: '0, code: CommitDone};
-    for (int r = MaxProgressive - 1; r >= 0; r--) begin
-      if (sub_fail_q[r]) begin
-        row_result = '{
-          module_id: PROGRESSIVE_MAP[r].module_id,
-          entry:     entry_id_t'(r),
-          domain:    '0,
-          code:      CommitSubCount
-        };
-      end
+    if (sub_fail_q != '0) row_result.code = CommitSubCount;
+    for (int unsigned r = 0; r < MaxProgressive; r++) begin
+      row_result.module_id |= {ModuleIdWidth{row_first[r]}} & PROGRESSIVE_MAP[r].module_id;
+      row_result.entry     |= {EntryIdWidth{row_first[r]}} & entry_id_t'(r);
     end
   end
 
@@ -222,16 +232,20 @@ module bdt_cfg_validate
     for (int unsigned m = 0; m < NUM_MODULES; m++) begin
       uncovered[m] = FirstLocation[m].present && !covered_q[m];
     end
-    module_result = row_result;
-    for (int m = NUM_MODULES - 1; m >= 0; m--) begin
-      if (uncovered[m]) begin
-        module_result = '{
-          module_id: module_id_t'(m),
-          entry:     FirstLocation[m].entry,
-          domain:    FirstLocation[m].domain,
-          code:      CommitNoDomain
-        };
+    uncovered_below = uncovered << 1;
+    for (int unsigned span = 1; span < NUM_MODULES; span = span * 2) begin
+      uncovered_below |= uncovered_below << span;
+    end
+    uncovered_first = uncovered & ~uncovered_below;
+    if (uncovered != '0) begin
+      module_result = '{module_id: '0, entry: '0, domain: '0, code: CommitNoDomain};
+      for (int unsigned m = 0; m < NUM_MODULES; m++) begin
+        module_result.module_id |= {ModuleIdWidth{uncovered_first[m]}} & module_id_t'(m);
+        module_result.entry     |= {EntryIdWidth{uncovered_first[m]}} & FirstLocation[m].entry;
+        module_result.domain    |= {DomainIdWidth{uncovered_first[m]}} & FirstLocation[m].domain;
       end
+    end else begin
+      module_result = row_result;
     end
   end
 
@@ -301,5 +315,7 @@ module bdt_cfg_validate
                                                                  CommitNoDomain,
                                                                  CommitSubCount})
   `BDT_ASSERT(SubCountStableWhileChecking, run_q |-> $stable(sub_count_i))
+  `BDT_ASSERT(OneFirstModule, $onehot0(uncovered_first) && ((uncovered != '0) == (uncovered_first != '0)))
+  `BDT_ASSERT(OneFirstRow, $onehot0(row_first) && ((sub_fail_q != '0) == (row_first != '0)))
 
 endmodule
