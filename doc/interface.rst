@@ -320,7 +320,7 @@ The rules below use, in cycle *t*, the registered state, the request register
 ``req(t)``, the in-flight set of Section 7.7 and the S2 grant of cycle *t*.
 The next state is written at the end of *t*. They apply to every module that
 gates as a single entry. A progressive module follows Section 10.3, whose
-rules reduce to these for a sub-entry count of 1.
+rules reduce to these for an effective sub-entry count of 1.
 
 * ``wake(t)`` is ``demand(t)`` (Section 6.1) or ``hint(t)`` (Section 8).
   Without the preemptive path ``hint(t)`` is 0.
@@ -364,27 +364,30 @@ change.
 
 Row *r* of ``sub_clk_en_o`` belongs to the module in row *r* of the
 progressive map (Section 10.1). Bit *k* of the row is the sub-clock enable of
-sub-entry *k*. The source of each bit is given below.
+sub-entry *k*. *P* is the wired count of the row and *c* the effective count
+of its module (Section 10.1). The source of each bit is given below.
 
 .. list-table:: Source of sub_clk_en_o[r][k]
    :header-rows: 1
 
    * - Build and row
-     - Bit *k* below the count *N*
-     - Bit *k* at or above *N*
-   * - ``PROGRESSIVE_EN`` = 1, *N* of 2 or more
-     - High exactly while the sequence position is above *k* (Section 10.2)
+     - Bit *k* below *P*
+     - Bit *k* at or above *P*
+   * - ``PROGRESSIVE_EN`` = 1, *P* of 2 or more
+     - High exactly while the sequence position is above the smaller of *k*
+       and *c* - 1 (Section 10.5)
      - 0
-   * - ``PROGRESSIVE_EN`` = 1, *N* = 1
+   * - ``PROGRESSIVE_EN`` = 1, *P* = 1
      - ``clk_en_o`` of the module
      - 0
-   * - ``PROGRESSIVE_EN`` = 0, *N* of 1 or more
+   * - ``PROGRESSIVE_EN`` = 0, *P* of 1 or more
      - ``clk_en_o`` of the module
      - 0
    * - Unused row (Section 10.1)
      - 0
      - 0
 
+With *c* = 1 every bit below *P* of a sequenced row also equals ``clk_en_o``.
 Every bit is registered, so it changes at the start of the cycle after the
 grant that switches it.
 
@@ -1042,12 +1045,16 @@ lists its ports.
 
 The L2 banks and the vector register file are split into sub-entries, each
 with its own sub-clock enable, so that the current step of starting or
-stopping one of them is spread over several admission steps. Every sub-entry
-step is one request and one grant of the module's entries, charged the
-entry's weight in each domain. Sub-entries turn on in ascending order and off
-in descending order, one per grant. ``clk_en_o`` follows sub-entry 0.
-Available rises only after the last sub-entry has been on for the settle
-time, and falls before the first sub-entry is switched off.
+stopping one of them is spread over several admission steps. Every step is
+one request and one grant of the module's entries, charged the entry's
+weight in each domain. Steps switch sub-entries on in ascending order and
+off in descending order. ``clk_en_o`` follows sub-entry 0. Available rises
+only after every sub-entry has been on for the settle time, and falls before
+the first sub-entry is switched off.
+
+The number of steps is part of the configuration. A module programmed for
+fewer steps than it has sub-entries switches its upper sub-entries together
+in the last step, so every sub-entry is on whenever the module is on.
 
 The admission engine treats a progressive module as any other module: it
 has at most one request at a time, and the request carries only the module
@@ -1056,36 +1063,52 @@ step that S1 has accepted completes, and the sequence then walks back from
 where it stands, so no sub-entry is skipped, repeated or left out of the
 budget.
 
-10.1 Progressive map
---------------------
+10.1 Progressive map and sub-entry count
+----------------------------------------
 
 Row *r* of ``PROGRESSIVE_MAP``, for *r* = 0 to ``NUM_PROGRESSIVE`` - 1,
-names a module and its sub-entry count *N*, from 1 to 8. ``NUM_PROGRESSIVE``
-is at most 8. A row with a count of 0, or whose module lies outside the
-build, is unused: it names no progressive module and its sub-clock enables
-are tied low. A module with a count of 1 gates as a single entry.
-Elaboration fails when a count is above 8, when ``NUM_PROGRESSIVE`` is above
-8, or when a module appears in two used rows.
+names a module and its wired count *P*, from 1 to 8, which is the number of
+sub-clock enables of the row in use. ``NUM_PROGRESSIVE`` is at most 8. A row
+with *P* of 0, or whose module lies outside the build, is unused: it names no
+progressive module and its sub-clock enables are tied low. Elaboration fails
+when *P* is above 8, when ``NUM_PROGRESSIVE`` is above 8, or when a module
+appears in two used rows. The default map is given in Section 2.1. The
+formal build has no used row.
 
-The default map is given in Section 2.1. The formal build has no used row.
+The number of steps of a module is the sub-entry count of its row in the
+active configuration (``config_t.sub_count``), which the configuration unit
+passes to the sequencer as ``sub_count_i``. It is *P* after reset. A commit
+is rejected when the count of a used row lies outside 1 to *P*
+(Section 11.4), and the sequencer asserts that the input of every used row
+lies in that range.
 
-The sub-entry count is a build-time constant and is not programmable. A
-programmable count could change while the module is partly sequenced, and a
-step would then be charged at a weight validated for another step size
-(design review, case R2).
+Each progressive module holds its own effective count *c*, which is *P*
+after reset. The module is **fully off** in cycle *t* when it is OFF (so at
+position 0), ``req(t)`` holds no request of it and it is not in flight in
+*t*. At the end of every cycle in which the module is fully off, *c* takes
+``sub_count_i[r]`` of that cycle. In every other cycle *c* is held. A count
+committed while the module is not fully off therefore takes effect only once
+the module has walked down to OFF and has no step registered or in flight,
+and a walk never changes its count partway.
 
-In the rest of this section *N* is the count of a progressive module with
-*N* of 2 or more. Every other module behaves as a module with *N* = 1, for
-which the rules below reduce to those of Sections 5.2 and 7.2.
+In the rest of this section *c* is the effective count of a module in a used
+row with *P* of 2 or more in the full build. A module with *c* = 1 switches
+all *P* sub-entries in one step and gates as a single entry. Every other
+module behaves as a module with *c* = 1, for which the rules below reduce to
+those of Sections 5.2 and 7.2.
 
 10.2 Sequence position
 ----------------------
 
-The sequence position *p* of a progressive module is the number of its
-sub-entries that are on, from 0 to *N*. Sub-entries 0 to *p* - 1 are on and
-the others are off. The position changes only on a grant, by +1 on an ON
-grant and by -1 on an OFF grant. S2 grants a module at most once per cycle,
-so exactly one sub-entry changes per grant.
+The sequence position *p* of a progressive module is the number of its steps
+that are on, from 0 to *c*. Step *k*, for *k* = 0 to *c* - 2, switches
+sub-entry *k* alone. The last step, *k* = *c* - 1, switches sub-entries
+*c* - 1 to *P* - 1 together. Steps 0 to *p* - 1 are on and the others are
+off. With *c* = *P* every step switches one sub-entry.
+
+The position changes only on a grant, by +1 on an ON grant and by -1 on an
+OFF grant. S2 grants a module at most once per cycle, so exactly one step
+changes per grant.
 
 The gating states of Section 5.1 keep their outputs. The table gives the
 positions that each state allows.
@@ -1100,31 +1123,31 @@ positions that each state allows.
      - 0
      - Every sub-entry off
    * - WAKING
-     - 1 to *N*
-     - Walking up while *p* < *N*, settling once *p* = *N*
+     - 1 to *c*
+     - Walking up while *p* < *c*, settling once *p* = *c*
    * - ON
-     - *N*
+     - *c*
      - Every sub-entry on and settled
    * - PARKING
-     - 1 to *N*
-     - Walking down. *p* = *N* until the first OFF grant when entered from ON
+     - 1 to *c*
+     - Walking down. *p* = *c* until the first OFF grant when entered from ON
 
 10.3 Cycle rules
 ----------------
 
-The rules use, in cycle *t*, the registered state, position, settle count
-and wake latch, the request register ``req(t)``, the in-flight set of
+The rules use, in cycle *t*, the registered state, position, count, settle
+count and wake latch, the request register ``req(t)``, the in-flight set of
 Section 7.7, the S2 grant of cycle *t*, ``wake(t)`` of Section 5.2 and
 ``idle(t)`` of Section 6.2. Let ``park(t)`` be ``idle(t)`` and not
 ``wake(t)``. The next state and position are written at the end of *t*.
 
 * OFF goes to WAKING with *p* = 1 when S2 grants the module ON in *t*.
 * In WAKING, an ON grant in *t* moves *p* to *p* + 1. The grant that brings
-  *p* to *N* loads the settle count with the module's ``settle`` field, or 1
+  *p* to *c* loads the settle count with the module's ``settle`` field, or 1
   where the field is 0.
-* In WAKING with *p* = *N*, the settle count counts down by one per cycle,
+* In WAKING with *p* = *c*, the settle count counts down by one per cycle,
   and the module goes to ON at the end of the cycle in which the count is 1.
-* In WAKING with *p* < *N*, the module goes to PARKING when ``park(t)``
+* In WAKING with *p* < *c*, the module goes to PARKING when ``park(t)``
   holds, ``req(t)`` holds no request of the module, and the module is not in
   flight in *t*.
 * ON goes to PARKING when ``park(t)`` holds.
@@ -1132,10 +1155,12 @@ Section 7.7, the S2 grant of cycle *t*, ``wake(t)`` of Section 5.2 and
   to OFF when *p* becomes 0.
 * Otherwise, PARKING is left when ``wake(t)`` or the wake latch holds,
   ``req(t)`` holds no OFF request of the module, and the module is not in
-  flight in *t*. The module goes to ON when *p* = *N* and to WAKING when
-  *p* < *N*. The settle count is not loaded on this transition.
+  flight in *t*. The module goes to ON when *p* = *c* and to WAKING when
+  *p* < *c*. The settle count is not loaded on this transition.
 * The wake latch is set in a cycle where ``wake(t)`` holds and the next state
   is OFF or PARKING, and cleared when the next state is WAKING or ON.
+* *c* is loaded as in Section 10.1, only in a cycle in which the module is
+  fully off.
 
 A reversal therefore waits until the step in the old direction is neither
 registered nor in flight. Because request formation (Section 10.4) drops
@@ -1156,7 +1181,7 @@ next state, next position *p'* and next wake latch. This list replaces the
 one of Section 7.2 for a progressive module.
 
 * Next state OFF with the wake latch set: ON request.
-* Next state WAKING with *p'* < *N*, no ON grant of the module in *t* and
+* Next state WAKING with *p'* < *c*, no ON grant of the module in *t* and
   ``park(t)`` false: ON request.
 * Current and next state PARKING with the wake latch clear and no OFF grant
   of the module in *t*: OFF request.
@@ -1170,24 +1195,41 @@ hold the urgent slot of its domains for the whole walk.
 
 An ON request is formed only in OFF and WAKING and an OFF request only in
 PARKING, and a reversal waits for the old step as above. S2 therefore grants
-ON only to a module in OFF, or in WAKING with *p* < *N*, and grants OFF only
+ON only to a module in OFF, or in WAKING with *p* < *c*, and grants OFF only
 to a module in PARKING.
 
 10.5 Outputs and timing
 -----------------------
 
-The outputs are registered from the next state and position, so each changes
-at the start of the cycle after the grant or state change:
+The outputs are registered from the next state, position and count, so each
+changes at the start of the cycle after the grant or state change.
 
-* ``clk_en_o`` is high while *p* is 1 or more, which is the state of
-  sub-entry 0;
-* ``sub_clk_en_o[r][k]`` is high while *p* > *k*, for *k* < *N*, and is 0 for
-  *k* of *N* or more;
-* ``available_o`` is high exactly while the state is ON.
+.. list-table:: Outputs of a progressive module in row *r*
+   :header-rows: 1
 
-An ON grant of sub-entry *k* in S2 cycle *g* raises ``sub_clk_en_o[r][k]`` in
-*g* + 1, and an OFF grant of sub-entry *k* lowers it in *g* + 1. With the ON
-grant of sub-entry *N* - 1 in cycle *g*, ``available_o`` rises in
+   * - Output
+     - High exactly while
+   * - ``clk_en_o``
+     - *p* is 1 or more, which is the state of sub-entry 0
+   * - ``sub_clk_en_o[r][k]``, *k* < *c* - 1
+     - *p* > *k*
+   * - ``sub_clk_en_o[r][k]``, *c* - 1 <= *k* < *P*
+     - *p* = *c*
+   * - ``sub_clk_en_o[r][k]``, *k* >= *P*
+     - never
+   * - ``available_o``
+     - the state is ON
+
+The sub-clock enables of a row are high from bit 0 upward without a gap, and
+every bit below *P* is high while the module is ON, whatever its count. A
+lower count committed while the module is on does not strand an upper
+sub-entry, because the module keeps its old count until it is fully off and
+its walk down switches off every step that its walk up switched on (design
+review, finding L5).
+
+An ON grant of step *k* in S2 cycle *g* raises the sub-clock enables of that
+step in *g* + 1, and an OFF grant of step *k* lowers them in *g* + 1. With
+the ON grant of the last step in cycle *g*, ``available_o`` rises in
 *g* + 1 + *S*, with *S* the settle field (0 counts as 1).
 
 Two steps of one module in the same direction are at least three cycles
@@ -1203,20 +1245,20 @@ meets no refusal, no freeze and no reversal.
 
    * - Event
      - Earliest cycle
-   * - ON grant of sub-entry *k*, first grant in *g*
+   * - ON grant of step *k*, first grant in *g*
      - *g* + 3 x *k*
    * - ``available_o`` rises
-     - *g* + 3 x (*N* - 1) + 1 + *S*
-   * - ``sub_clk_en_o[r][k]`` falls, idle expiry in *t* from ON
-     - *t* + 4 + 3 x (*N* - 1 - *k*)
+     - *g* + 3 x (*c* - 1) + 1 + *S*
+   * - Sub-clock enables of step *k* fall, idle expiry in *t* from ON
+     - *t* + 4 + 3 x (*c* - 1 - *k*)
    * - ``clk_en_o`` and ``sub_clk_en_o[r][0]`` fall, idle expiry in *t* from ON
-     - *t* + 1 + 3 x *N*
+     - *t* + 1 + 3 x *c*
 
-With the default configuration an L2 bank (*N* = 6, *S* = 4) is available 20
-cycles after its first grant at the earliest, and the vector register file
-(*N* = 4) 14 cycles after. ``available_o`` falls in *t* + 1 after idle
-expiry in *t*, so it is low for at least three cycles before sub-entry
-*N* - 1 stops, as for a whole module.
+With the default configuration, in which *c* = *P*, an L2 bank (*c* = 6,
+*S* = 4) is available 20 cycles after its first grant at the earliest, and
+the vector register file (*c* = 4) 14 cycles after. ``available_o`` falls in
+*t* + 1 after idle expiry in *t*, so it is low for at least three cycles
+before the last step is switched off, as for a whole module.
 
 10.6 Reversals
 --------------
@@ -1233,26 +1275,26 @@ state. A wake is ``wake(t)`` or the wake latch.
      - ON request as in Section 7.2, or the bypass (Section 10.7)
    * - WAKING, wake
      - None. The walk up continues
-   * - WAKING with *p* < *N*, ``park(t)``, no request registered or in flight
+   * - WAKING with *p* < *c*, ``park(t)``, no request registered or in flight
      - PARKING in *t* + 1 at position *p*. The first OFF request is registered
        in *t* + 2
-   * - WAKING with *p* < *N*, ``park(t)``, ON registered in ``req(t)``
+   * - WAKING with *p* < *c*, ``park(t)``, ON registered in ``req(t)``
      - The ON is dropped from ``req(t + 1)``. If S1 did not accept it, the
        module is in PARKING in *t* + 2 at position *p*. If S1 accepted it in
        *t*, it is granted in *t* + 1 and the module reverses from *p* + 1 in
-       a later cycle, unless *p* + 1 = *N*, in which case the walk is
+       a later cycle, unless *p* + 1 = *c*, in which case the walk is
        complete
-   * - WAKING with *p* = *N*, ``park(t)``
+   * - WAKING with *p* = *c*, ``park(t)``
      - None. The module settles, becomes available and parks from ON
    * - ON, ``park(t)``
-     - PARKING at *p* = *N*, as in Section 5.2
-   * - PARKING with *p* = *N*, wake, no OFF registered or in flight
+     - PARKING at *p* = *c*, as in Section 5.2
+   * - PARKING with *p* = *c*, wake, no OFF registered or in flight
      - ON and ``available_o`` high in *t* + 1. Every sub-entry is still on
        and settled
-   * - PARKING with *p* < *N*, wake, no OFF registered or in flight
-     - WAKING in *t* + 1 at position *p*. The ON request for sub-entry *p* is
+   * - PARKING with *p* < *c*, wake, no OFF registered or in flight
+     - WAKING in *t* + 1 at position *p*. The ON request for step *p* is
        registered in *t* + 1 and ``available_o`` rises *S* cycles after the
-       last sub-entry is back on (design review, finding L5)
+       last step is back on (design review, finding L5)
    * - PARKING, wake, OFF registered in ``req(t)`` or in flight in *t*
      - The OFF is dropped from the next request register. An OFF that S1 has
        accepted is granted, and the module then reverses from the new
@@ -1269,17 +1311,17 @@ state. A wake is ``wake(t)`` or the wake latch.
 
 A progressive module can use the idle-domain bypass of Section 7.11 for its
 first step only. The bypass needs the module in OFF, so a hint can raise
-``clk_en_o`` and ``sub_clk_en_o[r][0]`` two cycles after the hint, as for any
-module. Every later step of the walk is requested through the request
-register. A hint in WAKING or PARKING acts only as a wake.
+``clk_en_o`` and the sub-clock enables of step 0 two cycles after the hint,
+as for any module. Every later step of the walk is requested through the
+request register. A hint in WAKING or PARKING acts only as a wake.
 
-10.8 Builds and weights
------------------------
+10.8 Builds, weights and count changes
+--------------------------------------
 
-With ``PROGRESSIVE_EN`` = 0 the sequencer is removed. A progressive module
-then gates as a single entry whose weight covers the whole module, and each
-of its sub-clock enables below the count equals its ``clk_en_o``
-(Section 5.4).
+With ``PROGRESSIVE_EN`` = 0 the sequencer is removed and ``sub_count_i`` is
+ignored. A progressive module then gates as a single entry whose weight
+covers the whole module, and each of its sub-clock enables below *P* equals
+its ``clk_en_o`` (Section 5.4).
 
 The default of ``RESET_CONFIG`` is ``default_config(FLOORPLAN,
 PROGRESSIVE_EN)`` of the package. It holds the per-sub-entry weights of
@@ -1287,12 +1329,29 @@ Section 11.3 in the full build (3 for the vector register file and 2 for an
 L2 bank) and the whole-module weights (12) in the reduced build. The package
 constant ``DefaultConfig`` is the whole-module set.
 
+Every step is charged the entry weight of the active set in each domain of
+the module, whatever the number of sub-entries it switches. With *c* < *P*
+the last step switches *P* - *c* + 1 sub-entries, so the weight committed
+with a count must cover that step.
+
+The weights act from the swap of a commit (Section 11.4) on every step
+granted after it, while the count waits until the module is fully off. A
+weight change of a module that is not fully off is therefore charged to its
+later steps, which are still made at the old count. For example, an L2 bank
+at *c* = 1 with a weight of 12 is ON when a commit sets a count of 6 and a
+weight of 2. Its single OFF step still switches all six sub-entries and is
+charged 2 (design review, case R2). The budgets hold across such a commit
+only when the committed weights cover the largest step of both the old and
+the new count. Lower weights can follow in a later commit once the module
+has been fully off. No register reports the effective count, so software
+must know this from its own use of the module.
+
 10.9 Reset
 ----------
 
-While ``rst_ni`` is low every progressive module is OFF at position 0, its
-sub-clock enables are low, its settle count and wake latch are clear and it
-has no request.
+While ``rst_ni`` is low every progressive module is OFF at position 0 with
+*c* = *P*, its sub-clock enables are low, its settle count and wake latch
+are clear and it has no request.
 
 11. Configuration and registers
 ===============================
