@@ -22,6 +22,10 @@ module bdt_avail
   input  logic        [    NUM_MODULES-1:0]                    grant_i,
   input  logic        [    NUM_MODULES-1:0]                    grant_on_i,
   input  logic        [    NUM_MODULES-1:0]                    in_flight_i,
+  // Read only by the sequencers and the range check
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  sub_count_t  [NUM_PROGRESSIVE-1:0]                    sub_count_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   output request_t    [    NUM_MODULES-1:0]                    req_o,
   output logic        [    NUM_MODULES-1:0]                    module_off_o,
   output logic        [    NUM_MODULES-1:0]                    clk_en_o,
@@ -85,11 +89,19 @@ module bdt_avail
     if (Row < MaxProgressive) begin : g_sequenced
       localparam int unsigned SubCount = int'(PROGRESSIVE_MAP[Row].sub_count);
 
+      logic fully_off;
+
+      // A new count is taken only while the module is OFF with no step
+      // registered or in flight.
+      assign fully_off = module_off_o[m] && !req_o[m].valid && !in_flight_i[m];
+
       bdt_prog_seq #(
         .SUB_COUNT(SubCount)
       ) u_sequencer (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
+        .count_i     (sub_count_i[Row]),
+        .load_i      (fully_off),
         .step_up_i   (grant_i[m] && grant_on_i[m]),
         .step_down_i (grant_i[m] && !grant_on_i[m]),
         .sub_clk_en_o(sub_clk_en_o[Row]),
@@ -98,8 +110,31 @@ module bdt_avail
         .completes_o (completes)
       );
 
+`ifndef SYNTHESIS
+      // Cycles every wired sub-clock has been on, for the settle check
+      localparam int unsigned SettleWidth = $bits(module_cfg_i[m].settle);
+
+      logic [SettleWidth:0] settled_q;
+      logic [SettleWidth:0] settle_min;
+
+      assign settle_min = (module_cfg_i[m].settle == '0) ? (SettleWidth + 1)'(1)
+                                                         : (SettleWidth + 1)'(module_cfg_i[m].settle);
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          settled_q <= '0;
+        end else if (!(&sub_clk_en_o[Row][SubCount-1:0])) begin
+          settled_q <= '0;
+        end else if (settled_q != '1) begin
+          settled_q <= settled_q + 1'b1;
+        end
+      end
+`endif
+
       `BDT_ASSERT(ClockFollowsFirstSubEntry, clk_en_o[m] == sub_clk_en_o[Row][0])
-      `BDT_ASSERT(AvailableNeedsLastSubEntry, available_o[m] |-> sub_clk_en_o[Row][SubCount-1])
+      `BDT_ASSERT(AvailableNeedsEverySubClock,
+                  available_o[m] |-> &sub_clk_en_o[Row][SubCount-1:0])
+      `BDT_ASSERT(AvailableAfterSettle, $rose(available_o[m]) |-> settled_q >= settle_min)
     end else begin : g_single
       assign full      = 1'b1;
       assign last      = 1'b1;
@@ -127,14 +162,20 @@ module bdt_avail
   end
 
   // ==========================================================================
-  // Sub-clock enables of rows without a sequencer
+  // Sub-clock enables of rows without a sequencer, and count range
   // ==========================================================================
 
-  // Every sub-clock below the count follows the module clock. An unused row
-  // stays low.
+  // Every wired sub-clock follows the module clock. An unused row stays low.
+  // The configuration unit rejects a commit with a count outside 1 to the
+  // wired count, so a count out of range here is a fault upstream.
   for (genvar r = 0; r < NUM_PROGRESSIVE; r++) begin : g_row
     localparam int unsigned ModuleId = int'(PROGRESSIVE_MAP[r].module_id);
     localparam int unsigned SubCount = int'(PROGRESSIVE_MAP[r].sub_count);
+
+    if (row_used(r)) begin : g_count_check
+      `BDT_ASSERT(SubCountInRange,
+                  sub_count_i[r] >= sub_count_t'(1) && sub_count_i[r] <= sub_count_t'(SubCount))
+    end
 
     if (!row_sequenced(r)) begin : g_follow
       for (genvar s = 0; s < MaxSubEntries; s++) begin : g_sub

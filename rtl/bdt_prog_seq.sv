@@ -12,6 +12,8 @@ module bdt_prog_seq
   /* verilator lint_off SYNCASYNCNET */
   input  logic                     rst_ni,
   /* verilator lint_on SYNCASYNCNET */
+  input  sub_count_t               count_i,
+  input  logic                     load_i,
   input  logic                     step_up_i,
   input  logic                     step_down_i,
   output logic [MaxSubEntries-1:0] sub_clk_en_o,
@@ -24,14 +26,38 @@ module bdt_prog_seq
 
   `BDT_ASSERT_INIT(SubCountFits, SUB_COUNT >= 2 && SUB_COUNT <= MaxSubEntries)
 
+  typedef logic [SUB_COUNT-1:0] sub_mask_t;
+
+  sub_count_t count_d, count_q;
+  sub_mask_t  on_d, on_q;
+  sub_mask_t  sub_clk_en_d, sub_clk_en_q;
+
+  sub_mask_t  last_step;
+  sub_mask_t  upper;
+  logic       full_d;
+
+  // ==========================================================================
+  // Effective count
+  // ==========================================================================
+
+  // The count is loaded only while the module is fully off, so the position
+  // is 0 and no step of the old count is pending.
+  assign count_d = load_i ? count_i : count_q;
+
+  // Last step of the walk, and the sub-clocks it switches
+  always_comb begin
+    for (int unsigned k = 0; k < SUB_COUNT; k++) begin
+      last_step[k] = (count_q == sub_count_t'(k + 1));
+      upper[k]     = (count_q <= sub_count_t'(k + 1));
+    end
+  end
+
   // ==========================================================================
   // Position
   // ==========================================================================
 
-  // The position is kept as a thermometer of the sub-entries that are on, so
-  // one step is a shift and the flags are single bits.
-  logic [SUB_COUNT-1:0] on_d, on_q;
-
+  // The position is kept as a thermometer of the steps that are on, so one
+  // step is a shift and the flags are single bits.
   always_comb begin
     on_d = on_q;
     if (step_up_i) begin
@@ -41,11 +67,19 @@ module bdt_prog_seq
     end
   end
 
+  // The last step switches every sub-clock from count - 1 upward.
+  assign full_d       = |(on_d & last_step);
+  assign sub_clk_en_d = on_d | (upper & {SUB_COUNT{full_d}});
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      on_q <= '0;
+      count_q      <= sub_count_t'(SUB_COUNT);
+      on_q         <= '0;
+      sub_clk_en_q <= '0;
     end else begin
-      on_q <= on_d;
+      count_q      <= count_d;
+      on_q         <= on_d;
+      sub_clk_en_q <= sub_clk_en_d;
     end
   end
 
@@ -53,20 +87,29 @@ module bdt_prog_seq
   // Outputs
   // ==========================================================================
 
-  assign sub_clk_en_o = MaxSubEntries'(on_q);
-  assign full_o       = on_q[SUB_COUNT-1];
+  assign sub_clk_en_o = MaxSubEntries'(sub_clk_en_q);
+  assign full_o       = |(on_q & last_step);
   assign last_o       = !on_q[1];
-  assign completes_o  = on_q[SUB_COUNT-2];
+  assign completes_o  = |({on_q[SUB_COUNT-2:0], 1'b1} & last_step);
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  `BDT_ASSERT(OnSubEntriesContiguous, ((on_q + 1'b1) & on_q) == '0)
+  `BDT_ASSERT(CountInRange, count_q >= sub_count_t'(1) && count_q <= sub_count_t'(SUB_COUNT))
+  `BDT_ASSERT(CountLoadsOnlyWhenEmpty, load_i |-> on_q == '0 && !step_up_i && !step_down_i)
+  `BDT_ASSERT(CountHeldUnlessLoaded, !load_i |=> count_q == $past(count_q))
+  `BDT_ASSERT(PositionWithinCount, (on_q & upper & ~last_step) == '0)
+  `BDT_ASSERT(StepsContiguous, ((on_q + 1'b1) & on_q) == '0)
+  `BDT_ASSERT(SubClocksContiguous, ((sub_clk_en_q + 1'b1) & sub_clk_en_q) == '0)
+  `BDT_ASSERT(UpperSubClocksTogether,
+              (sub_clk_en_q & upper) == '0 || (sub_clk_en_q & upper) == upper)
+  `BDT_ASSERT(SubClocksFollowPosition, sub_clk_en_q == (on_q | (upper & {SUB_COUNT{full_o}})))
+  `BDT_ASSERT(FullMeansEverySubClock, full_o == (&sub_clk_en_q))
   `BDT_ASSERT(OneStepAtATime, !(step_up_i && step_down_i))
   `BDT_ASSERT(NoStepUpWhenFull, step_up_i |-> !full_o)
   `BDT_ASSERT(NoStepDownWhenEmpty, step_down_i |-> on_q[0])
-  `BDT_ASSERT(OneSubEntryPerStep, $countones(on_q ^ $past(on_q)) <= 1)
+  `BDT_ASSERT(OneStepPerGrant, $countones(on_q ^ $past(on_q)) <= 1)
   `BDT_ASSERT(StepUpAddsOne, step_up_i |=> $countones(on_q) == $countones($past(on_q)) + 1)
   `BDT_ASSERT(StepDownRemovesOne, step_down_i |=> $countones(on_q) + 1 == $countones($past(on_q)))
   `BDT_ASSERT(HoldWithoutStep, !step_up_i && !step_down_i |=> on_q == $past(on_q))
@@ -74,5 +117,7 @@ module bdt_prog_seq
   `BDT_COVER(WalkedUp, step_up_i && completes_o)
   `BDT_COVER(WalkedDown, step_down_i && last_o)
   `BDT_COVER(StepDownMidway, step_down_i && !full_o && !last_o)
+  `BDT_COVER(WalkedUpShort, step_up_i && completes_o && count_q < sub_count_t'(SUB_COUNT))
+  `BDT_COVER(CountChanged, load_i && count_i != count_q)
 
 endmodule

@@ -132,11 +132,18 @@ module bdt_top
   // Availability interface
   // ==========================================================================
 
-  request_t [NUM_MODULES-1:0] req;
-  logic     [NUM_MODULES-1:0] module_off;
-  logic     [NUM_MODULES-1:0] grant;
-  logic     [NUM_MODULES-1:0] grant_on;
-  logic     [NUM_MODULES-1:0] in_flight;
+  request_t   [    NUM_MODULES-1:0] req;
+  logic       [    NUM_MODULES-1:0] module_off;
+  logic       [    NUM_MODULES-1:0] grant;
+  logic       [    NUM_MODULES-1:0] grant_on;
+  logic       [    NUM_MODULES-1:0] in_flight;
+  sub_count_t [NUM_PROGRESSIVE-1:0] sub_count;
+
+  // Wired counts of the map, until the configuration unit supplies the
+  // programmed ones
+  for (genvar r = 0; r < NUM_PROGRESSIVE; r++) begin : g_sub_count
+    assign sub_count[r] = PROGRESSIVE_MAP[r].sub_count;
+  end
 
   bdt_avail #(
     .NUM_MODULES    (NUM_MODULES),
@@ -153,6 +160,7 @@ module bdt_top
     .grant_i     (grant),
     .grant_on_i  (grant_on),
     .in_flight_i (in_flight),
+    .sub_count_i (sub_count),
     .req_o       (req),
     .module_off_o(module_off),
     .clk_en_o    (clk_en_o),
