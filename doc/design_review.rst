@@ -75,11 +75,18 @@ The table lists the findings of the first review.
        committed while the module is on strands upper sub-entries.
      - medium-high
      - Return straight to ON only while every sub-entry is on, otherwise walk
-       back up through WAKING. The count is now a build-time constant, which
-       removes the second case (Sections 10.3 and 10.6, and case R2 below).
+       back up through WAKING. A committed count takes effect only while the
+       module is fully off, so a walk down uses the count of the walk up, and
+       the last step of a lower count switches every upper sub-entry
+       together (Sections 10.1, 10.3 and 10.5).
      - top_prog / l5_walk_back; top_prog / prog_reversal_on and
        prog_reversal_off; assertions ``ReturnOnOnlyWhenFull`` and
-       ``AvailableOnlyWhenFull`` of ``bdt_gate_fsm``
+       ``AvailableOnlyWhenFull`` of ``bdt_gate_fsm``,
+       ``CountLoadsOnlyWhenEmpty``, ``CountHeldUnlessLoaded`` and
+       ``UpperSubClocksTogether`` of ``bdt_prog_seq`` and
+       ``AvailableNeedsEverySubClock`` of ``bdt_avail``. No test commits a
+       count yet, so the second case is not run: the count comes from the
+       configuration unit, which is not merged
    * - L6
      - Reset drops every clock enable in one cycle. A fallback that takes
        effect one cycle after S1 accepted a step lets that step exceed the
@@ -198,22 +205,35 @@ The table lists the cases found by reading the plan a second time.
        (Section 9.3).
      - droop / r1_range_droop
    * - R2
-     - An L2 bank is ON with one sub-entry of weight 24. A commit sets eight
-       sub-entries of weight 3. The bank's single OFF step removes 24 and is
-       charged 3, so the domain can admit 45 against a budget of 24.
-     - high
-     - The sub-entry count of each progressive module is a build-time
-       constant and not part of the configuration (Section 10.1).
-     - No configuration field holds a count; ``bdt_avail`` checks the map at
-       elaboration (``make lint``, ``make elab``)
+     - An L2 bank runs at a count of 1 with a weight of 12 and is ON. A
+       commit sets a count of 6 and a weight of 2. The count waits until the
+       bank is fully off, so its single OFF step still switches all six
+       sub-entries and is charged 2, and the domain can step 10 beyond its
+       budget in that cycle.
+     - medium
+     - None in hardware. Weights act from the swap for every module, and a
+       walk never changes its count partway (finding L5). Charging the old
+       weight instead would need a copy of every entry weight of a
+       progressive module, held until it is fully off. Every step is charged
+       the entry weight of the active set, and a weight change of a module
+       that is not fully off is charged to its later steps. The interface
+       states the rule for software: a commit that changes a count while the
+       module may be on gives weights that cover the largest step of both
+       counts (Sections 10.1 and 10.8).
+     - Not run by a test: no test commits a count, because the count field
+       comes from the configuration unit, which is not merged. Assertions
+       ``CountLoadsOnlyWhenEmpty`` and ``CountHeldUnlessLoaded`` of
+       ``bdt_prog_seq`` check that a count changes only while the module is
+       fully off, and ``SubCountInRange`` of ``bdt_avail`` that it lies in 1
+       to the wired count
    * - R3
      - In the reduced build the sub-clock enables are held low, so an L2
        bank becomes available with its sub-clocks stopped, or, read as high,
        they run from reset without a grant.
      - high
-     - Without the sequencer each sub-clock enable of a module below its
-       count follows the module's clock enable, and the weight covers the
-       whole module (Sections 5.4 and 10.8).
+     - Without the sequencer each wired sub-clock enable of a module follows
+       the module's clock enable, whatever the programmed count, and the
+       weight covers the whole module (Sections 5.4 and 10.8).
      - top_reduced / sub_clk_follow; top_reduced / random
    * - R4
      - A commit raises M's weight from 2 to 20 with a window budget of 20.
