@@ -1170,6 +1170,12 @@ leave the request register and one for a step that S1 accepted to be
 granted. A reversal of WAKING needs ``park(t)`` to hold through the wait,
 while a reversal of PARKING is held by the wake latch.
 
+A step that S1 accepted and S2 drops because a domain of the module is
+frozen (Sections 7.7 and 7.10) still holds the module in flight in the cycle
+of the drop. A wake in PARKING whose OFF is dropped that way leaves the module
+in PARKING for that cycle even though ``req(t)`` no longer holds the OFF, and
+the wake latch returns it to ON or WAKING at the end of the next cycle.
+
 In WAKING, ``idle(t)`` can hold only with a ``residency`` field of 0, because
 the residency counter is reloaded while ``available_o`` is low (Section 6.2).
 
@@ -1300,6 +1306,10 @@ state. A wake is ``wake(t)`` or the wake latch.
        accepted is granted, and the module then reverses from the new
        position as in the two rows above, or wakes from OFF through its
        wake latch when the position reaches 0
+   * - PARKING, wake in *t* - 1, OFF accepted by S1 in *t* - 1 and dropped
+       by a freeze in *t*
+     - PARKING in *t* + 1 at the same position, because the module is in
+       flight in *t*. ON in *t* + 2 when *p* = *c*, WAKING otherwise
    * - PARKING, ``park(t)``
      - None. The walk down continues
    * - Any state, step in flight and its domain frozen
