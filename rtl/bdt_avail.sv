@@ -167,12 +167,13 @@ module bdt_avail
 
   // Every wired sub-clock follows the module clock. An unused row stays low.
   // The configuration unit rejects a commit with a count outside 1 to the
-  // wired count, so a count out of range here is a fault upstream.
+  // wired count, so a count out of range here is a fault upstream. Without
+  // the sequencer the counts read as zero and are not used.
   for (genvar r = 0; r < NUM_PROGRESSIVE; r++) begin : g_row
     localparam int unsigned ModuleId = int'(PROGRESSIVE_MAP[r].module_id);
     localparam int unsigned SubCount = int'(PROGRESSIVE_MAP[r].sub_count);
 
-    if (row_used(r)) begin : g_count_check
+    if (PROGRESSIVE_EN && row_used(r)) begin : g_count_check
       `BDT_ASSERT(SubCountInRange,
                   sub_count_i[r] >= sub_count_t'(1) && sub_count_i[r] <= sub_count_t'(SubCount))
     end

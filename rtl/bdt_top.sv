@@ -141,13 +141,6 @@ module bdt_top
   logic       [    NUM_MODULES-1:0] grant;
   logic       [    NUM_MODULES-1:0] grant_on;
   logic       [    NUM_MODULES-1:0] in_flight;
-  sub_count_t [NUM_PROGRESSIVE-1:0] sub_count;
-
-  // Wired counts of the map, until the configuration unit supplies the
-  // programmed ones
-  for (genvar r = 0; r < NUM_PROGRESSIVE; r++) begin : g_sub_count
-    assign sub_count[r] = PROGRESSIVE_MAP[r].sub_count;
-  end
 
   bdt_avail #(
     .NUM_MODULES    (NUM_MODULES),
