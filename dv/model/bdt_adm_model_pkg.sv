@@ -50,6 +50,9 @@ package bdt_adm_model_pkg;
     local request_t          last_req_q      [MaxModules];
     local int unsigned       last_age_q      [MaxModules];
 
+    // Scan order reloaded after a swap, for the next clock() only
+    local bit                reload_q        [MaxDomains];
+
     // Results of the last clock(), kept for checkers
     local int unsigned       denied_q        [MaxDomains];
 
@@ -92,12 +95,19 @@ package bdt_adm_model_pkg;
         fallback_q[d]         = 1'b0;
         charged_fallback_q[d] = 1'b0;
         denied_q[d]           = 0;
+        reload_q[d]           = 1'b0;
       end
       for (int m = 0; m < MaxModules; m++) begin
         urgent_q[m]   = 1'b0;
         last_req_q[m] = '0;
         last_age_q[m] = 0;
       end
+    endfunction
+
+    // A domain whose order, classes or candidates changed in a swap accepts
+    // nothing in the cycle after it.
+    function void set_reload(logic [MaxDomains-1:0] mask);
+      for (int d = 0; d < MaxDomains; d++) reload_q[d] = mask[d];
     endfunction
 
     function void set_config(domain_cfg_array_t cfg, age_t aging_threshold);
@@ -262,7 +272,7 @@ package bdt_adm_model_pkg;
         end
       end
 
-      if (freeze_q[d] || hold) begin
+      if (freeze_q[d] || hold || reload_q[d]) begin
         denied_q[d] = pending_count;
         return;
       end
@@ -465,6 +475,7 @@ package bdt_adm_model_pkg;
         charged_fallback_q[d] = fallback_q[d];
         freeze_q[d]           = freeze[d];
         fallback_q[d]         = fallback[d];
+        reload_q[d]           = 1'b0;
       end
       for (int m = 0; m < MaxModules; m++) begin
         urgent_q[m]   = urgent[m];

@@ -66,6 +66,13 @@ package bdt_model_pkg;
     int                    step_sum     [MaxDomains];
     longint unsigned       cycle;
 
+    // Inputs from the configuration unit for the next step: commit hold and the
+    // flag clears of the cycle
+    bit                    hold;
+    logic [MaxModules-1:0] access_clear;
+    logic [MaxModules-1:0] hint_clear;
+    logic [MaxDomains-1:0] fault_clear;
+
     // Inconsistencies between the admission model and the gating state
     int unsigned errors;
     string       first_error;
@@ -105,8 +112,12 @@ package bdt_model_pkg;
           sequencer_row[module_id] = p;
         end
       end
-      errors      = 0;
-      first_error = "";
+      errors       = 0;
+      first_error  = "";
+      hold         = 1'b0;
+      access_clear = '0;
+      hint_clear   = '0;
+      fault_clear  = '0;
       reset();
     endfunction
 
@@ -191,6 +202,11 @@ package bdt_model_pkg;
     function throttle_e throttle_o(input int unsigned domain);
       if (!droop_en || domain >= num_domains) return ThrottleNone;
       return droop[domain].throttle();
+    endfunction
+
+    // Domains whose scan order is reloaded in the next step, after a swap
+    function void set_reload(input logic [MaxDomains-1:0] mask);
+      adm.set_reload(mask);
     endfunction
 
     // Without the droop loop the sensor inputs are ignored.
@@ -357,14 +373,13 @@ package bdt_model_pkg;
         freeze[d]   = freeze_of(d);
         fallback[d] = fallback_of(d);
       end
-      adm.clock(req, module_off, hint_q, freeze, fallback, 1'b0);
+      adm.clock(req, module_off, hint_q, freeze, fallback, hold);
 
-      // Droop loops, with the fault clear held low until the configuration unit
-      // exists
+      // Droop loops
       if (droop_en) begin
         for (int unsigned d = 0; d < num_domains; d++) begin
           droop[d].step(active_cfg.droop_cfg, sensor_valid[d], sensor_code[d], sensor_parity[d],
-                        1'b0, longint'(cycle));
+                        fault_clear[d], longint'(cycle));
         end
       end
 
@@ -388,6 +403,11 @@ package bdt_model_pkg;
           chatter_count[m] = 0;
         end else if (access_last[m] && !access[m] && chatter_count[m] < 15) begin
           chatter_count[m] = chatter_count[m] + 1;
+        end
+        // A flag clear loses against a set condition of the same cycle
+        if (access_clear[m]) begin
+          chatter_flag[m] = 1'b0;
+          stuck_flag[m]   = 1'b0;
         end
         limit = int'(active_cfg.global_cfg.chatter_limit);
         if (limit != 0 && chatter_count[m] >= limit) chatter_flag[m] = 1'b1;
@@ -413,6 +433,7 @@ package bdt_model_pkg;
         end else if (hint_run[m] < 257) begin
           hint_run[m] = hint_run[m] + 1;
         end
+        if (hint_clear[m]) hint_flag[m] = 1'b0;
         if (preempt_en && hint_run[m] >= 257) hint_flag[m] = 1'b1;
       end
 

@@ -39,6 +39,19 @@ package bdt_tb_check_pkg;
     bit               progressive_en;
     progressive_map_t progressive_map;
     config_t          cfg;
+    config_t          reset_cfg;
+    floorplan_t       floorplan;
+    int unsigned      num_entries;
+
+    // Active set after a commit, charged from the first step it accepts
+    bit                pending_valid;
+    longint            pending_from;
+    domain_cfg_array_t pending_domains;
+
+    // Flag clears of the cycle from the configuration unit
+    logic [MaxModules-1:0] access_clear;
+    logic [MaxModules-1:0] hint_clear;
+    logic [MaxDomains-1:0] fault_clear;
 
     // Weight of each module in each of its enabled domains
     int unsigned member_count  [MaxModules];
@@ -136,7 +149,6 @@ package bdt_tb_check_pkg;
                  input bit               preempt_en,
                  input bit               progressive_en);
       int unsigned module_id;
-      int unsigned k;
       this.num_modules     = num_modules;
       this.num_domains     = num_domains;
       this.num_progressive = num_progressive;
@@ -144,6 +156,12 @@ package bdt_tb_check_pkg;
       this.progressive_en  = progressive_en;
       this.progressive_map = progressive_map;
       this.cfg             = cfg;
+      this.reset_cfg       = cfg;
+      this.floorplan       = floorplan;
+      this.num_entries     = num_entries;
+      access_clear         = '0;
+      hint_clear           = '0;
+      fault_clear          = '0;
 
       for (int unsigned m = 0; m < MaxModules; m++) begin
         prog_row[m]   = -1;
@@ -154,19 +172,6 @@ package bdt_tb_check_pkg;
         if (progressive_en && progressive_map[p].sub_count >= 2 && module_id < num_modules) begin
           prog_row[module_id]   = p;
           prog_count[module_id] = int'(progressive_map[p].sub_count);
-        end
-      end
-
-      for (int unsigned m = 0; m < MaxModules; m++) member_count[m] = 0;
-      for (int unsigned d = 0; d < num_domains; d++) begin
-        for (int unsigned e = 0; e < num_entries; e++) begin
-          if (floorplan[d][e].valid && cfg.domain[d].entry[e].enable) begin
-            module_id = int'(floorplan[d][e].module_id);
-            k = member_count[module_id];
-            member_domain[module_id][k] = d;
-            member_weight[module_id][k] = int'(cfg.domain[d].entry[e].weight);
-            member_count[module_id]++;
-          end
         end
       end
 
@@ -194,6 +199,40 @@ package bdt_tb_check_pkg;
       restart();
     endfunction
 
+    // Enabled domains and weights of each module under the active set
+    function void set_members();
+      int unsigned module_id;
+      int unsigned k;
+      for (int unsigned m = 0; m < MaxModules; m++) member_count[m] = 0;
+      for (int unsigned d = 0; d < num_domains; d++) begin
+        for (int unsigned e = 0; e < num_entries; e++) begin
+          if (floorplan[d][e].valid && cfg.domain[d].entry[e].enable) begin
+            module_id = int'(floorplan[d][e].module_id);
+            k = member_count[module_id];
+            member_domain[module_id][k] = d;
+            member_weight[module_id][k] = int'(cfg.domain[d].entry[e].weight);
+            member_count[module_id]++;
+          end
+        end
+      end
+    endfunction
+
+    // A set swapped in at the end of cycle swap is used by S1 from swap + 1, so
+    // its first steps reach clk_en_o in swap + 3. Commits break the latency
+    // bound, so the cycles from the request to the swap count as disturbed.
+    function void commit_domains(input domain_cfg_array_t domains, input longint request,
+                                 input longint swap);
+      pending_valid   = 1'b1;
+      pending_from    = swap + 3;
+      pending_domains = domains;
+      note_disturbed(request, swap + 1);
+    endfunction
+
+    function void note_disturbed(input longint first, input longint last);
+      disturbed_start.push_back(first);
+      disturbed_end.push_back(last);
+    endfunction
+
     function void fail(input string text);
       if (errors == 0) first_error = $sformatf("cycle %0d: %s", cycle, text);
       errors++;
@@ -210,6 +249,9 @@ package bdt_tb_check_pkg;
     // ========================================================================
 
     function void restart();
+      cfg           = reset_cfg;
+      pending_valid = 1'b0;
+      set_members();
       for (int unsigned m = 0; m < MaxModules; m++) begin
         clk_last[m]      = 1'b0;
         avail_last[m]    = 1'b0;
@@ -285,6 +327,11 @@ package bdt_tb_check_pkg;
       bit          expected;
 
       cycle = now;
+      if (pending_valid && now >= pending_from) begin
+        pending_valid = 1'b0;
+        cfg.domain    = pending_domains;
+        set_members();
+      end
       for (int unsigned d = 0; d < MaxDomains; d++) begin
         step[d]    = 0;
         touched[d] = 1'b0;
@@ -369,6 +416,7 @@ package bdt_tb_check_pkg;
         run_length[m] = access[m] ? ((run_length[m] < 3) ? run_length[m] + 1 : 3) : 0;
         hinted = preempt_en && hint[m] && !hint_masked[m];
         hint_run[m] = hint[m] ? ((hint_run[m] < 257) ? hint_run[m] + 1 : 257) : 0;
+        if (hint_clear[m]) hint_masked[m] = 1'b0;
         if (preempt_en && hint_run[m] >= 257) hint_masked[m] = 1'b1;
 
         // Exact step of each enabled domain
@@ -521,6 +569,7 @@ package bdt_tb_check_pkg;
       droop = cfg.droop_cfg;
       if (!droop_en) return;
       for (int unsigned d = 0; d < num_domains; d++) begin
+        if (fault_clear[d]) fault[d] = '0;
         if (valid[d]) begin
           if (^{code[d], parity[d]}) begin
             fault[d].parity = 1'b1;
@@ -750,6 +799,7 @@ package bdt_tb_check_pkg;
       run_length[m] = access ? ((run_length[m] < 3) ? run_length[m] + 1 : 3) : 0;
       hinted = preempt_en && hint && !hint_masked[m];
       hint_run[m] = hint ? ((hint_run[m] < 257) ? hint_run[m] + 1 : 257) : 0;
+      if (hint_clear[m]) hint_masked[m] = 1'b0;
       if (preempt_en && hint_run[m] >= 257) hint_masked[m] = 1'b1;
 
       idle = (decay[m] == 0) && (residency[m] == 0) && !flagged[m];
@@ -770,6 +820,7 @@ package bdt_tb_check_pkg;
       end else if (access_last[m] && !access && chatter_count[m] < 15) begin
         chatter_count[m]++;
       end
+      if (access_clear[m]) flagged[m] = 1'b0;
       limit = int'(cfg.global_cfg.chatter_limit);
       if (limit != 0 && chatter_count[m] >= limit) flagged[m] = 1'b1;
       stuck_count[m] = access ? ((stuck_count[m] < 4095) ? stuck_count[m] + 1 : 4095) : 0;
@@ -797,27 +848,32 @@ package bdt_tb_check_pkg;
     endfunction
 
     // ========================================================================
-    // APB4 and interrupt while the configuration unit is not built
+    // APB4 response against the register model
     // ========================================================================
 
-    function void check_apb(input bit   reset_n,
-                            input logic psel,
-                            input logic penable,
-                            input logic pready,
-                            input logic pslverr,
+    function void check_apb(input bit                      reset_n,
+                            input logic                    psel,
+                            input logic                    penable,
+                            input logic                    pready,
+                            input logic                    pslverr,
                             input logic [ApbDataWidth-1:0] prdata,
-                            input logic irq);
+                            input bit                      expect_error,
+                            input logic [ApbDataWidth-1:0] expect_data,
+                            input string                   access);
       bit access_phase;
-      access_phase = reset_n && psel && penable;
+      access_phase = reset_n && psel === 1'b1 && penable === 1'b1;
       if (pready !== access_phase) begin
         fail($sformatf("pready_o is %b with rst_ni %b, psel_i %b, penable_i %b", pready, reset_n,
                        psel, penable));
       end
-      if (access_phase && pslverr !== 1'b1) fail($sformatf("pslverr_o is %b in an access phase",
-                                                            pslverr));
-      if (access_phase && prdata !== '0) fail($sformatf("prdata_o is %h in an access phase",
-                                                         prdata));
-      if (irq !== 1'b0) fail($sformatf("irq_o is %b", irq));
+      if (pslverr !== (access_phase && expect_error)) begin
+        fail($sformatf("pslverr_o is %b, expected %b, %s", pslverr, access_phase && expect_error,
+                       access));
+      end
+      if (prdata !== (access_phase ? expect_data : '0)) begin
+        fail($sformatf("prdata_o is %h, expected %h, %s", prdata,
+                       access_phase ? expect_data : '0, access));
+      end
     endfunction
 
     // ========================================================================

@@ -5,6 +5,7 @@
 module bdt_tb_top
   import bdt_pkg::*;
   import bdt_model_pkg::*;
+  import bdt_reg_model_pkg::*;
   import bdt_tb_setup_pkg::*;
   import bdt_tb_core_pkg::*;
   import bdt_tb_check_pkg::*;
@@ -105,6 +106,7 @@ module bdt_tb_top
   // ==========================================================================
 
   bdt_model      model;
+  bdt_reg_model  regs;
   bdt_tb_checker monitor;
   bdt_tb_core    cores [NumModules];
 
@@ -137,6 +139,17 @@ module bdt_tb_top
   bit                    apb_enable;
   int                    sensor_offset_last [MaxDomains];
   logic [MaxModules-1:0] hint_allowed;
+
+  // Directed APB transfer of the next cycles, and the response expected in this one
+  bit                      apb_directed;
+  logic [ApbAddrWidth-1:0] apb_addr;
+  bit                      apb_write;
+  logic [ApbDataWidth-1:0] apb_wdata;
+  logic [3:0]              apb_strobe;
+  logic [2:0]              apb_prot;
+  apb_response_t           apb_expected;
+  string                   apb_described;
+  int unsigned             apb_checked;
 
   // Last cycles of the module ports, newest first
   logic [MaxModules-1:0] history_access [HistoryDepth];
@@ -208,6 +221,10 @@ module bdt_tb_top
         end
       end
     end
+    if (irq_o !== regs.irq_o()) begin
+      mismatch($sformatf("cycle %0d: irq_o expected %b seen %b (IRQ_STATUS %b, IRQ_ENABLE %b)", cycle,
+                         regs.irq_o(), irq_o, regs.irq_status, regs.irq_enable));
+    end
     for (int unsigned d = 0; d < NumDomains; d++) begin
       if (throttle_o[d] !== model.throttle_o(d)) begin
         throttle_mismatches++;
@@ -252,7 +269,96 @@ module bdt_tb_top
     end
   endfunction
 
+  // Registers that act directly or clear flags; random traffic writes them with
+  // every strobe low, so the port checker keeps its configuration.
+  function automatic bit acts_directly(input logic [ApbAddrWidth-1:0] address);
+    reg_class_e kind;
+    kind = regs.decode(address).kind;
+    return kind inside {ClassAging, ClassMonitor, ClassAccessFlag, ClassHintFlag,
+                        ClassSensorFault, ClassSensor, ClassModule};
+  endfunction
+
+  // Shadow word that mostly keeps the set valid
+  function automatic logic [31:0] plausible_shadow_word(input int unsigned d,
+                                                        input int unsigned offset);
+    logic [31:0]       value;
+    domain_cfg_t       shadow;
+    domain_cfg_array_t one;
+    int unsigned     first;
+    int unsigned     last;
+    int unsigned     a;
+    int unsigned     b;
+    entry_id_t       swap;
+    shadow = regs.shadow[d];
+    value  = '0;
+    case (offset)
+      ShadowOrder0, ShadowOrder1: begin
+        first = (offset == ShadowOrder0) ? 0 : 8;
+        last  = (offset == ShadowOrder0) ? 7 : 11;
+        if (last >= NumEntries) last = NumEntries - 1;
+        if (first <= last) begin
+          a = $urandom_range(last, first);
+          b = $urandom_range(last, first);
+          swap = shadow.order[a];
+          shadow.order[a] = shadow.order[b];
+          shadow.order[b] = swap;
+        end
+        one    = '0;
+        one[0] = shadow;
+        value  = regs.shadow_word(one, 0, offset);
+      end
+      ShadowBudget:   value = {16'd0, 8'($urandom_range(40, 12)), 8'($urandom_range(40, 12))};
+      ShadowFbBudget: value = {16'd0, 8'($urandom_range(30, 12)), 8'($urandom_range(30, 12))};
+      ShadowWindow: value = {6'd0, 10'($urandom_range(100, 24)), 6'd0, 10'($urandom_range(100, 24))};
+      ShadowFbWindow: value = {6'd0, 10'($urandom_range(60, 24)), 6'd0, 10'($urandom_range(60, 24))};
+      default: begin
+        for (int unsigned k = 0; k < 4; k++) begin
+          value[8*k+7]  = ($urandom_range(19, 0) != 0);
+          value[8*k+:5] = 5'($urandom_range(12, 0));
+        end
+      end
+    endcase
+    return value;
+  endfunction
+
+  function automatic void random_apb_transfer();
+    int unsigned pick;
+    int unsigned offset;
+    pwrite_i = $urandom_range(1, 0);
+    pwdata_i = $urandom();
+    pstrb_i  = 4'($urandom_range(15, 0));
+    pprot_i  = 3'($urandom_range(7, 0));
+    pick     = $urandom_range(99, 0);
+    if (pick < 35) begin
+      paddr_i = ApbAddrWidth'($urandom_range(4095, 0));
+    end else if (pick < 70) begin
+      offset   = 4 * $urandom_range(8, 0);
+      paddr_i  = ApbAddrWidth'(RegShadowBase + RegShadowStride * $urandom_range(NumDomains - 1, 0) +
+                               offset) | ApbAddrWidth'($urandom_range(3, 0));
+      pwrite_i = ($urandom_range(3, 0) != 0);
+      if ($urandom_range(9, 0) != 0) begin
+        pwdata_i = plausible_shadow_word(int'(paddr_i - RegShadowBase) / RegShadowStride, offset);
+        pstrb_i  = 4'hF;
+      end
+    end else if (pick < 78) begin
+      paddr_i  = ApbAddrWidth'(RegCtrl);
+      pwdata_i = {30'd0, $urandom_range(7, 0) == 0, $urandom_range(2, 0) == 0};
+    end else if (pick < 90) begin
+      paddr_i = ApbAddrWidth'(($urandom_range(1, 0) != 0) ? RegIrqEnable : RegIrqStatus);
+    end else begin
+      paddr_i = ApbAddrWidth'(RegTelemBase + 4 * $urandom_range(4 * NumDomains - 1, 0));
+    end
+    if (pwrite_i && acts_directly(paddr_i)) pstrb_i = '0;
+  endfunction
+
   function automatic void drive_apb();
+    if (apb_directed) begin
+      paddr_i  = apb_addr;
+      pwrite_i = apb_write;
+      pwdata_i = apb_wdata;
+      pstrb_i  = apb_strobe;
+      pprot_i  = apb_prot;
+    end
     if (!apb_random) begin
       psel_i    = apb_select;
       penable_i = apb_enable;
@@ -270,11 +376,7 @@ module bdt_tb_top
     end else begin
       psel_i    = 1'b1;
       penable_i = 1'b0;
-      paddr_i   = ApbAddrWidth'($urandom_range(4095, 0));
-      pwrite_i  = $urandom_range(1, 0);
-      pwdata_i  = $urandom();
-      pstrb_i   = ($urandom_range(15, 0));
-      pprot_i   = 3'($urandom_range(7, 0));
+      random_apb_transfer();
       apb_phase = 1;
     end
   endfunction
@@ -296,9 +398,6 @@ module bdt_tb_top
 
     cycle++;
     if (cycle > cycle_limit) fail($sformatf("watchdog at cycle %0d", cycle));
-
-    // APB outputs for the inputs applied since the last falling edge
-    monitor.check_apb(rst_ni, psel_i, penable_i, pready_o, pslverr_o, prdata_o, irq_o);
 
     // Outputs of this cycle against the model
     compare_outputs();
@@ -331,6 +430,9 @@ module bdt_tb_top
       parity[d] = sensor_parity_i[d];
     end
     rst_ni = !reset_request;
+    apb_expected  = regs.respond(rst_ni, psel_i, penable_i, pwrite_i, paddr_i, pwdata_i, pstrb_i);
+    apb_described = $sformatf("cycle %0d, %s of %h data %h strobes %b", cycle,
+                              pwrite_i ? "write" : "read", paddr_i, pwdata_i, pstrb_i);
 
     for (int i = HistoryDepth - 1; i > 0; i--) begin
       history_access[i] = history_access[i-1];
@@ -343,9 +445,17 @@ module bdt_tb_top
 
     // The rising edge that ends this cycle
     if (reset_request) begin
+      regs.reset();
       model.reset();
       monitor.restart();
     end else begin
+      regs.before_step();
+      monitor.cfg.module_cfg = model.active_cfg.module_cfg;
+      monitor.cfg.global_cfg = model.active_cfg.global_cfg;
+      monitor.cfg.droop_cfg  = model.active_cfg.droop_cfg;
+      monitor.access_clear   = model.access_clear;
+      monitor.hint_clear     = model.hint_clear;
+      monitor.fault_clear    = model.fault_clear;
       monitor.observe(cycle, access, hint, clk_en, available, sub, throttle);
       monitor.observe_sensors(code, valid, parity);
       model.sense(code, valid, parity);
@@ -357,6 +467,13 @@ module bdt_tb_top
         $write("TRACE cycle %0d admission before the edge\n%s", cycle, model.adm.describe());
       end
       model.step(access, hint);
+      regs.after_step(cycle);
+      if (regs.swapped) monitor.commit_domains(model.active_cfg.domain, regs.commit_cycle, cycle);
+      if (regs.rejected) monitor.note_disturbed(regs.commit_cycle, cycle);
+      if (trace && (regs.commit_started || regs.decided || regs.swapped)) begin
+        $display("TRACE cycle %0d commit: started %b decided %b swapped %b result %p", cycle,
+                 regs.commit_started, regs.decided, regs.swapped, regs.result);
+      end
       if (trace) begin
         for (int unsigned m = 0; m < NumModules; m++) begin
           if (model.grant[m]) begin
@@ -370,10 +487,21 @@ module bdt_tb_top
     if (model.errors != 0) fail($sformatf("model: %s", model.first_error));
   endfunction
 
+  // The APB outputs are combinational from the inputs of the cycle, so they are
+  // compared just after the inputs settle.
+  function automatic void check_apb_response();
+    monitor.check_apb(rst_ni, psel_i, penable_i, pready_o, pslverr_o, prdata_o,
+                      apb_expected.error, apb_expected.data, apb_described);
+    if (apb_expected.ready) apb_checked++;
+    if (monitor.errors != 0) fail(monitor.first_error);
+  endfunction
+
   always @(negedge clk_i) begin
     if (running) begin
       cycle_work();
       ->cycle_done;
+      #1;
+      check_apb_response();
     end
   end
 
@@ -541,6 +669,7 @@ module bdt_tb_top
   `include "bdt_tb_tests.svh"
   `include "bdt_tb_droop_tests.svh"
   `include "bdt_tb_prog_tests.svh"
+  `include "bdt_tb_cfg_tests.svh"
 
   // ==========================================================================
   // Main
@@ -572,6 +701,15 @@ module bdt_tb_top
     apb_phase          = 0;
     apb_select         = 1'b0;
     apb_enable         = 1'b0;
+    apb_directed       = 1'b0;
+    apb_addr           = '0;
+    apb_write          = 1'b0;
+    apb_wdata          = '0;
+    apb_strobe         = '0;
+    apb_prot           = '0;
+    apb_checked        = 0;
+    apb_expected       = '{ready: 1'b0, error: 1'b0, data: '0};
+    apb_described      = "";
     cycle              = 0;
     cycle_limit        = 10000;
     for (int unsigned d = 0; d < MaxDomains; d++) sensor_offset_last[d] = 0;
@@ -596,6 +734,9 @@ module bdt_tb_top
                   ResetConfig, PREEMPT_EN, PROGRESSIVE_EN);
     monitor = new(NumModules, NumDomains, NumEntries, NumProgressive, Floorplan, ProgressiveMap,
                   ResetConfig, PREEMPT_EN, PROGRESSIVE_EN);
+    regs    = new(NumModules, NumDomains, NumEntries, Floorplan, ResetConfig, PREEMPT_EN,
+                  PROGRESSIVE_EN, DROOP_EN, model);
+    model.reset();
     monitor.droop_en = DROOP_EN;
     model.set_droop(DROOP_EN);
     for (int unsigned m = 0; m < NumModules; m++) cores[m] = new(m);
@@ -612,7 +753,8 @@ module bdt_tb_top
   end
 
   function automatic void finish_test();
-    $display("  %0d cycles", cycle);
+    $display("  %0d cycles, %0d APB access phases checked, commits swapped %0d, rejected %0d",
+             cycle, apb_checked, regs.commits_done, regs.commits_rejected);
     if (mismatch_continue) $display("  differences from the model: %0d, of them on throttle_o: %0d",
                                     mismatches, throttle_mismatches);
     if (mismatches != 0) fail($sformatf("%0d differences from the model, the first: %s", mismatches,
@@ -663,6 +805,17 @@ module bdt_tb_top
   `BDT_TEST("l5_walk_back", test_l5_walk_back)
   `BDT_TEST("prog_reversal_on", test_prog_reversal_on)
   `BDT_TEST("prog_reversal_off", test_prog_reversal_off)
+  `BDT_TEST("cfg_o5_commit_pending", test_cfg_o5_commit_pending)
+  `BDT_TEST("cfg_l3_busy_refusal", test_cfg_l3_busy_refusal)
+  `BDT_TEST("cfg_reject_order", test_cfg_reject_order)
+  `BDT_TEST("cfg_reject_weight_normal", test_cfg_reject_weight_normal)
+  `BDT_TEST("cfg_reject_weight_fallback", test_cfg_reject_weight_fallback)
+  `BDT_TEST("cfg_reject_no_domain", test_cfg_reject_no_domain)
+  `BDT_TEST("cfg_telemetry", test_cfg_telemetry)
+  `BDT_TEST("apb_map", test_apb_map)
+  `BDT_TEST("apb_strobes_prot", test_apb_strobes_prot)
+  `BDT_TEST("apb_irq_flags", test_apb_irq_flags)
+  `BDT_TEST("apb_reset", test_apb_reset)
 
   `undef BDT_TEST
 
