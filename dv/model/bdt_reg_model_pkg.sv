@@ -30,6 +30,7 @@ package bdt_reg_model_pkg;
   localparam int unsigned RegSensorStuck  = 12'h04C;
   localparam int unsigned RegSensorMiss   = 12'h050;
   localparam int unsigned RegSensorKind0  = 12'h060;
+  localparam int unsigned RegSubCount     = 12'h070;
   localparam int unsigned RegShadowBase   = 12'h400;
   localparam int unsigned RegShadowStride = 12'h040;
   localparam int unsigned RegModuleBase   = 12'h800;
@@ -77,6 +78,7 @@ package bdt_reg_model_pkg;
     ClassSensorFault,
     ClassSensor,
     ClassSensorKind,
+    ClassSubCount,
     ClassShadow,
     ClassModule,
     ClassTelemetry
@@ -111,7 +113,9 @@ package bdt_reg_model_pkg;
     int unsigned num_modules;
     int unsigned num_domains;
     int unsigned num_entries;
+    int unsigned num_progressive;
     floorplan_t  floorplan;
+    progressive_map_t progressive_map;
     bit          preempt_en;
     bit          progressive_en;
     bit          droop_en;
@@ -120,6 +124,7 @@ package bdt_reg_model_pkg;
 
     // Configuration registers. The direct registers live in model.active_cfg.
     domain_cfg_array_t shadow;
+    sub_count_array_t  shadow_sub;
 
     // Commit
     bit             busy;
@@ -128,6 +133,7 @@ package bdt_reg_model_pkg;
     commit_result_t result;
     commit_result_t verdict;
     domain_cfg_array_t validated;
+    sub_count_array_t  validated_sub;
 
     // Interrupt
     logic [IrqBits-1:0] irq_status;
@@ -177,7 +183,9 @@ package bdt_reg_model_pkg;
     function new(input int unsigned num_modules,
                  input int unsigned num_domains,
                  input int unsigned num_entries,
+                 input int unsigned num_progressive,
                  input floorplan_t  floorplan,
+                 input progressive_map_t progressive_map,
                  input config_t     reset_cfg,
                  input bit          preempt_en,
                  input bit          progressive_en,
@@ -186,13 +194,16 @@ package bdt_reg_model_pkg;
       this.num_modules    = num_modules;
       this.num_domains    = num_domains;
       this.num_entries    = num_entries;
+      this.num_progressive = num_progressive;
       this.floorplan      = floorplan;
+      this.progressive_map = progressive_map;
       this.preempt_en     = preempt_en;
       this.progressive_en = progressive_en;
       this.droop_en       = droop_en;
       this.model          = model;
       this.reset_cfg      = reset_cfg;
-      this.reset_cfg.domain = clean_domains(reset_cfg.domain);
+      this.reset_cfg.domain    = clean_domains(reset_cfg.domain);
+      this.reset_cfg.sub_count = clean_counts(reset_cfg.sub_count);
       commits_done     = 0;
       commits_rejected = 0;
       reset();
@@ -224,6 +235,17 @@ package bdt_reg_model_pkg;
       return clean;
     endfunction
 
+    function bit row_used(input int unsigned r);
+      return progressive_en && r < num_progressive;
+    endfunction
+
+    function sub_count_array_t clean_counts(input sub_count_array_t counts);
+      sub_count_array_t clean;
+      clean = counts;
+      for (int unsigned r = 0; r < MaxProgressive; r++) if (!row_used(r)) clean[r] = '0;
+      return clean;
+    endfunction
+
     // ========================================================================
     // Reset
     // ========================================================================
@@ -234,6 +256,8 @@ package bdt_reg_model_pkg;
       model.active_cfg = reset_cfg;
       shadow           = reset_cfg.domain;
       validated        = reset_cfg.domain;
+      shadow_sub       = reset_cfg.sub_count;
+      validated_sub    = reset_cfg.sub_count;
       busy             = 1'b0;
       hold             = 1'b0;
       check_count      = 0;
@@ -330,6 +354,7 @@ package bdt_reg_model_pkg;
         RegHintFlag0:    result_decode = '{ClassHintFlag, RegClearOnOne, 0, 0};
         RegHintFlag1:    result_decode = '{ClassHintFlag, RegClearOnOne, 1, 0};
         RegSensorFault:  result_decode = '{ClassSensorFault, RegClearOnOne, 0, 0};
+        RegSubCount:     result_decode = '{ClassSubCount, RegReadWrite, 0, 0};
         default: ;
       endcase
       return result_decode;
@@ -501,6 +526,9 @@ package bdt_reg_model_pkg;
           for (int unsigned k = 0; k < 4; k++) value[8*k+:5] = fault_of(4 * where.index + k);
         end
         ClassShadow:    value = shadow_word(shadow, where.index, where.offset);
+        ClassSubCount: begin
+          for (int unsigned r = 0; r < MaxProgressive; r++) value[4*r+:4] = shadow_sub[r];
+        end
         ClassModule:    value = module_word(where.index);
         ClassTelemetry: value = telemetry_word(where.index, where.offset);
         default: ;
@@ -534,7 +562,7 @@ package bdt_reg_model_pkg;
       where = decode(paddr);
       error = (where.access == RegUnmapped) ||
               (pwrite && where.access == RegReadOnly) ||
-              (pwrite && where.kind == ClassShadow && busy);
+              (pwrite && (where.kind == ClassShadow || where.kind == ClassSubCount) && busy);
       response.ready = 1'b1;
       response.error = error;
       if (!pwrite && !error) response.data = read_value(where);
@@ -575,7 +603,8 @@ package bdt_reg_model_pkg;
     // Validation of a shadow set (Section on the commit)
     // ========================================================================
 
-    function commit_result_t validate(input domain_cfg_array_t cfg);
+    function commit_result_t validate(input domain_cfg_array_t cfg,
+                                      input sub_count_array_t  counts);
       commit_result_t verdict_value;
       bit             seen    [MaxEntries];
       bit             covered [MaxModules];
@@ -621,6 +650,13 @@ package bdt_reg_model_pkg;
                        domain: domain_id_t'(d), code: CommitNoDomain};
             end
           end
+        end
+      end
+      for (int unsigned r = 0; r < MaxProgressive; r++) begin
+        if (!row_used(r)) continue;
+        if (counts[r] == '0 || counts[r] > progressive_map[r].sub_count) begin
+          return '{module_id: progressive_map[r].module_id, entry: entry_id_t'(r),
+                   domain: '0, code: CommitSubCount};
         end
       end
       verdict_value.code = CommitDone;
@@ -705,10 +741,11 @@ package bdt_reg_model_pkg;
         if (check_count == num_domains + 2) begin
           decided        = 1'b1;
           decision_cycle = now;
-          verdict        = validate(shadow);
+          verdict        = validate(shadow, shadow_sub);
           if (verdict.code == CommitDone) begin
-            hold      = 1'b1;
-            validated = shadow;
+            hold          = 1'b1;
+            validated     = shadow;
+            validated_sub = shadow_sub;
           end else begin
             busy     = 1'b0;
             result   = verdict;
@@ -719,7 +756,8 @@ package bdt_reg_model_pkg;
         end
       end else if (hold && swap_now) begin
         old_cfg = model.active_cfg.domain;
-        model.active_cfg.domain = validated;
+        model.active_cfg.domain    = validated;
+        model.active_cfg.sub_count = validated_sub;
         model.adm.set_config(validated, model.active_cfg.global_cfg.aging_threshold);
         model.set_reload(reload_mask(old_cfg, validated));
         hold       = 1'b0;
@@ -778,6 +816,10 @@ package bdt_reg_model_pkg;
           end
           ClassSensor: set_sensor_word(access_decode.index, value);
           ClassShadow: set_shadow_word(access_decode.index, access_decode.offset, value);
+          ClassSubCount: begin
+            for (int unsigned r = 0; r < MaxProgressive; r++) shadow_sub[r] = value[4*r+:4];
+            shadow_sub = clean_counts(shadow_sub);
+          end
           ClassModule: begin
             model.active_cfg.module_cfg[access_decode.index] = '{
               idle_threshold: value[9:0],

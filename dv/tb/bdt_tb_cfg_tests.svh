@@ -1035,3 +1035,126 @@ task automatic test_apb_reset();
   drain(4000);
   report_figures();
 endtask
+
+// ============================================================================
+// Sub-entry counts
+// ============================================================================
+
+function automatic logic [31:0] count_word(input sub_count_array_t counts);
+  logic [31:0] value;
+  value = '0;
+  for (int unsigned r = 0; r < MaxProgressive; r++) begin
+    if (regs.row_used(r)) value[4*r+:4] = counts[r];
+  end
+  return value;
+endfunction
+
+function automatic int unsigned sub_clocks_on(input int unsigned row);
+  int unsigned count;
+  count = 0;
+  for (int unsigned k = 0; k < MaxSubEntries; k++) if (sub_clk_en_o[row][k]) count++;
+  return count;
+endfunction
+
+// Row 2 above its map count and row 4 at zero: the commit reports row 2. In the
+// reduced build the register reads zero and the commit is done.
+task automatic test_cfg_reject_sub_count();
+  sub_count_array_t counts;
+  logic [31:0]      value;
+  bit               error;
+  longint           request;
+  logic [31:0]      expected;
+  cycle_limit = 20000;
+  stop_random_traffic();
+  for (int unsigned m = 0; m < NumModules; m++) cores[m].set_random(30, 6, 0);
+  reset_for(3);
+  ticks(40);
+
+  expect_read(RegSubCount, count_word(ResetConfig.sub_count), "SUB_COUNT after reset");
+  counts    = ResetConfig.sub_count;
+  counts[2] = sub_count_t'(int'(ProgressiveMap[2].sub_count) + 1);
+  counts[4] = '0;
+  apb_write_word(RegSubCount, count_word(counts));
+  expect_read(RegSubCount, count_word(counts), "SUB_COUNT as written");
+  expected = PROGRESSIVE_EN ? result_word(6, 0, 2, int'(ProgressiveMap[2].module_id))
+                            : result_word(1, 0, 0, 0);
+
+  apb_access(1'b1, RegCtrl, 32'h1, 4'h1, value, error);
+  request = cycle;
+  // A count write while busy is refused like any shadow write
+  apb_access(1'b1, RegSubCount, 32'h0, 4'hF, value, error);
+  if (!error) fail("SUB_COUNT write during a commit completed without pslverr_o");
+  while (cycle < request + NumDomains + 5) apb_access(1'b0, RegCommitResult, '0, '0, value, error);
+  if (value !== expected) begin
+    fail($sformatf("sub-entry count commit: COMMIT_RESULT %h, expected %h", value, expected));
+  end
+  $display("  sub-entry count commit result %h", value);
+  ticks(300);
+  apb_write_word(RegSubCount, count_word(ResetConfig.sub_count));
+  apb_write_word(RegCtrl, 32'h1);
+  ticks(NumDomains + 6);
+  expect_read(RegCommitResult, result_word(1, 0, 0, 0), "repaired sub-entry counts");
+  drain(4000);
+  report_figures();
+endtask
+
+// Counts committed while the module is off act on its next walk; a count
+// committed while it is on waits until it is fully off again.
+task automatic test_cfg_sub_count_commit();
+  sub_count_array_t counts;
+  int unsigned      bank;
+  int unsigned      vector;
+  cycle_limit = 20000;
+  stop_random_traffic();
+  reset_for(3);
+  ticks(20);
+  bank   = int'(ProgressiveMap[0].module_id);
+  vector = int'(ProgressiveMap[4].module_id);
+
+  counts    = ResetConfig.sub_count;
+  counts[0] = sub_count_t'(3);
+  counts[4] = sub_count_t'(1);
+  apb_write_word(RegSubCount, count_word(counts));
+  apb_write_word(RegCtrl, 32'h1);
+  ticks(NumDomains + 6);
+  expect_read(RegCommitResult, result_word(1, 0, 0, 0), "count commit");
+
+  set_access(bank, 1'b1);
+  set_access(vector, 1'b1);
+  wait_available(bank, 200);
+  wait_available(vector, 200);
+  ticks(4);
+  $display("  bank %0d on with %0d sub-clocks, vector register file %0d with %0d", bank,
+           sub_clocks_on(0), vector, sub_clocks_on(4));
+  if (PROGRESSIVE_EN && (sub_clocks_on(0) != 3 || sub_clocks_on(4) != 1)) begin
+    fail("committed sub-entry counts not used on the next walk");
+  end
+
+  // Back to the map counts while both are on
+  apb_write_word(RegSubCount, count_word(ResetConfig.sub_count));
+  apb_write_word(RegCtrl, 32'h1);
+  ticks(NumDomains + 6);
+  expect_read(RegCommitResult, result_word(1, 0, 0, 0), "count commit while on");
+  ticks(4);
+  if (PROGRESSIVE_EN && (sub_clocks_on(0) != 3 || sub_clocks_on(4) != 1)) begin
+    fail("a module that is on changed its sub-entry count");
+  end
+  set_access(bank, 1'b0);
+  set_access(vector, 1'b0);
+  wait_off(bank, 300);
+  wait_off(vector, 300);
+  ticks(4);
+  set_access(bank, 1'b1);
+  set_access(vector, 1'b1);
+  wait_available(bank, 200);
+  wait_available(vector, 200);
+  ticks(4);
+  if (PROGRESSIVE_EN && (sub_clocks_on(0) != int'(ProgressiveMap[0].sub_count) ||
+                         sub_clocks_on(4) != int'(ProgressiveMap[4].sub_count))) begin
+    fail("the map counts did not return after the module was fully off");
+  end
+  free_access(bank);
+  free_access(vector);
+  drain(4000);
+  report_figures();
+endtask

@@ -47,6 +47,8 @@ package bdt_tb_check_pkg;
     bit                pending_valid;
     longint            pending_from;
     domain_cfg_array_t pending_domains;
+    bit                count_pending [MaxModules];
+    int unsigned       count_next    [MaxModules];
 
     // Flag clears of the cycle from the configuration unit
     logic [MaxModules-1:0] access_clear;
@@ -228,6 +230,17 @@ package bdt_tb_check_pkg;
       note_disturbed(request, swap + 1);
     endfunction
 
+    // Committed sub-entry counts, each taken once its module is fully off
+    function void commit_counts(input sub_count_array_t counts);
+      int unsigned module_id;
+      for (int unsigned p = 0; p < num_progressive; p++) begin
+        module_id = int'(progressive_map[p].module_id);
+        if (module_id >= num_modules || prog_row[module_id] != int'(p)) continue;
+        count_pending[module_id] = 1'b1;
+        count_next[module_id]    = int'(counts[p]);
+      end
+    endfunction
+
     function void note_disturbed(input longint first, input longint last);
       disturbed_start.push_back(first);
       disturbed_end.push_back(last);
@@ -252,6 +265,13 @@ package bdt_tb_check_pkg;
       cfg           = reset_cfg;
       pending_valid = 1'b0;
       set_members();
+      for (int unsigned m = 0; m < MaxModules; m++) begin
+        count_pending[m] = 1'b0;
+        if (prog_row[m] >= 0) prog_count[m] = int'(progressive_map[prog_row[m]].sub_count);
+        if (prog_row[m] >= 0 && reset_cfg.sub_count[prog_row[m]] != '0) begin
+          prog_count[m] = int'(reset_cfg.sub_count[prog_row[m]]);
+        end
+      end
       for (int unsigned m = 0; m < MaxModules; m++) begin
         clk_last[m]      = 1'b0;
         avail_last[m]    = 1'b0;
@@ -331,6 +351,12 @@ package bdt_tb_check_pkg;
         pending_valid = 1'b0;
         cfg.domain    = pending_domains;
         set_members();
+      end
+      for (int unsigned m = 0; m < num_modules; m++) begin
+        if (count_pending[m] && !pending_valid && pos_last[m] == 0 && state_last[m] == GateOff) begin
+          count_pending[m] = 1'b0;
+          prog_count[m]    = count_next[m];
+        end
       end
       for (int unsigned d = 0; d < MaxDomains; d++) begin
         step[d]    = 0;

@@ -275,7 +275,7 @@ module bdt_tb_top
     reg_class_e kind;
     kind = regs.decode(address).kind;
     return kind inside {ClassAging, ClassMonitor, ClassAccessFlag, ClassHintFlag,
-                        ClassSensorFault, ClassSensor, ClassModule};
+                        ClassSensorFault, ClassSensor, ClassModule, ClassSubCount};
   endfunction
 
   // Shadow word that mostly keeps the set valid
@@ -352,7 +352,7 @@ module bdt_tb_top
   endfunction
 
   function automatic void drive_apb();
-    if (apb_directed) begin
+    if (apb_directed && !apb_random) begin
       paddr_i  = apb_addr;
       pwrite_i = apb_write;
       pwdata_i = apb_wdata;
@@ -468,7 +468,10 @@ module bdt_tb_top
       end
       model.step(access, hint);
       regs.after_step(cycle);
-      if (regs.swapped) monitor.commit_domains(model.active_cfg.domain, regs.commit_cycle, cycle);
+      if (regs.swapped) begin
+        monitor.commit_domains(model.active_cfg.domain, regs.commit_cycle, cycle);
+        monitor.commit_counts(model.active_cfg.sub_count);
+      end
       if (regs.rejected) monitor.note_disturbed(regs.commit_cycle, cycle);
       if (trace && (regs.commit_started || regs.decided || regs.swapped)) begin
         $display("TRACE cycle %0d commit: started %b decided %b swapped %b result %p", cycle,
@@ -734,8 +737,8 @@ module bdt_tb_top
                   ResetConfig, PREEMPT_EN, PROGRESSIVE_EN);
     monitor = new(NumModules, NumDomains, NumEntries, NumProgressive, Floorplan, ProgressiveMap,
                   ResetConfig, PREEMPT_EN, PROGRESSIVE_EN);
-    regs    = new(NumModules, NumDomains, NumEntries, Floorplan, ResetConfig, PREEMPT_EN,
-                  PROGRESSIVE_EN, DROOP_EN, model);
+    regs    = new(NumModules, NumDomains, NumEntries, NumProgressive, Floorplan, ProgressiveMap,
+                  ResetConfig, PREEMPT_EN, PROGRESSIVE_EN, DROOP_EN, model);
     model.reset();
     monitor.droop_en = DROOP_EN;
     model.set_droop(DROOP_EN);
@@ -816,6 +819,8 @@ module bdt_tb_top
   `BDT_TEST("apb_strobes_prot", test_apb_strobes_prot)
   `BDT_TEST("apb_irq_flags", test_apb_irq_flags)
   `BDT_TEST("apb_reset", test_apb_reset)
+  `BDT_TEST("cfg_reject_sub_count", test_cfg_reject_sub_count)
+  `BDT_TEST("cfg_sub_count_commit", test_cfg_sub_count_commit)
 
   `undef BDT_TEST
 
