@@ -246,6 +246,10 @@ task automatic o5_round(input domain_cfg_array_t next, input bit wake, input str
   bit          accepted;
   bit          pending   [MaxModules];
   int unsigned edges     [MaxModules];
+  int          row       [MaxModules];
+  int unsigned position  [MaxModules];
+  int unsigned full      [MaxModules];
+  int unsigned at_swap   [MaxModules];
   int unsigned pending_count;
   int unsigned late;
   longint      start;
@@ -259,10 +263,20 @@ task automatic o5_round(input domain_cfg_array_t next, input bit wake, input str
   commit_and_follow(request, decision, swap, accepted);
   if (!accepted) fail($sformatf("o5 %s: commit rejected with %h", label, regs.result));
 
+  // A progressive module steps one sub-entry per grant, so its steps are
+  // counted on its row of sub_clk_en_o.
   pending_count = 0;
   for (int unsigned m = 0; m < NumModules; m++) begin
     pending[m] = (monitor.open_record[m] >= 0);
     edges[m]   = 0;
+    row[m]     = monitor.prog_row[m];
+    full[m]    = 1;
+    position[m] = clk_en_o[m];
+    if (row[m] >= 0) begin
+      full[m]     = monitor.prog_count[m];
+      position[m] = sub_clocks_on(row[m]);
+    end
+    at_swap[m] = position[m];
     if (pending[m]) pending_count++;
   end
   $display("  o5 %s: commit requested %0d, decided %0d, swapped %0d, %0d requests pending at the swap",
@@ -276,13 +290,26 @@ task automatic o5_round(input domain_cfg_array_t next, input bit wake, input str
   while (cycle < start + 600) begin
     tick();
     for (int unsigned m = 0; m < NumModules; m++) begin
-      if (clk_en_o[m] !== history_clk_en[1][m]) begin
+      if (row[m] >= 0 ? (sub_clocks_on(row[m]) != position[m]) :
+                        (clk_en_o[m] !== history_clk_en[1][m])) begin
         edges[m]++;
         if (pending[m] && cycle > swap + 2) late++;
+        if (pending[m] && cycle <= swap + 2) begin
+          fail($sformatf("o5 %s: module %0d pending at the swap stepped in %0d, before the new set could accept it",
+                         label, m, cycle));
+        end
       end
+      if (row[m] >= 0) position[m] = sub_clocks_on(row[m]);
     end
   end
   for (int unsigned m = 0; m < NumModules; m++) begin
+    if (row[m] >= 0) begin
+      if (pending[m] && edges[m] != (wake ? full[m] - at_swap[m] : at_swap[m])) begin
+        fail($sformatf("o5 %s: progressive module %0d stepped %0d times after the swap", label, m,
+                       edges[m]));
+      end
+      continue;
+    end
     if (pending[m] && edges[m] != 1) begin
       fail($sformatf("o5 %s: module %0d pending at the swap changed its clock %0d times", label, m,
                      edges[m]));

@@ -150,6 +150,7 @@ module bdt_tb_top
   apb_response_t           apb_expected;
   string                   apb_described;
   int unsigned             apb_checked;
+  bit                      apb_selftest;
 
   // Last cycles of the module ports, newest first
   logic [MaxModules-1:0] history_access [HistoryDepth];
@@ -492,7 +493,10 @@ module bdt_tb_top
 
   // The APB outputs are combinational from the inputs of the cycle, so they are
   // compared just after the inputs settle.
+  // With +apb_check_selftest the first expected read value is corrupted, so the
+  // run must fail; it shows that the comparison is live.
   function automatic void check_apb_response();
+    if (apb_selftest && apb_expected.ready && apb_checked == 0) apb_expected.data[0] ^= 1'b1;
     monitor.check_apb(rst_ni, psel_i, penable_i, pready_o, pslverr_o, prdata_o,
                       apb_expected.error, apb_expected.data, apb_described);
     if (apb_expected.ready) apb_checked++;
@@ -727,6 +731,7 @@ module bdt_tb_top
     trace = $test$plusargs("trace");
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 1 << 30;
     mismatch_continue = $test$plusargs("mismatch_continue");
+    apb_selftest      = $test$plusargs("apb_check_selftest");
     mismatches        = 0;
     throttle_mismatches = 0;
     first_mismatch    = "";
