@@ -54,9 +54,11 @@ The table lists the findings of the first review.
      - high
      - Shadow writes are refused with PSLVERR and a busy bit is set from the
        commit request to the swap or rejection (Section 11.4).
-     - Assertions ``NoShadowWriteWhileBusy`` and ``ShadowStableWhileBusy``
-       in the register unit, not yet run by a passing test; top-level commit
-       tests not yet written
+     - top / cfg_l3_busy_refusal and top_reduced / cfg_l3_busy_refusal
+       (a shadow write of every word class in every cycle from the request
+       to the swap, and the set read back after it); top / cfg_reject_sub_count
+       for ``SUB_COUNT``; assertions ``NoShadowWriteWhileBusy`` and
+       ``ShadowStableWhileBusy`` in the register unit
    * - L4
      - Heavy throttle is active and the code falls below range, pins at zero
        or fails parity. Taking the sensor out of the loop lifts the throttle
@@ -168,10 +170,14 @@ The table lists the findings of the first review.
      - high
      - The quiescent boundary is S1 and S2 empty under the commit hold, and
        registered requests carry no configuration (Section 11.4).
-     - adm / hold_quiescent for the engine; assertions ``SwapOnlyWhenQuiet``
-       and ``ActiveChangesOnlyInSwap`` in the register unit and
-       ``NoAcceptUnderHold`` at the top level, not yet run by a passing test;
-       top-level commit tests not yet written
+     - adm / hold_quiescent for the engine; top / cfg_o5_commit_pending and
+       top_reduced / cfg_o5_commit_pending (every module asks to wake, then
+       to park, across a swap that changes orders, weights, budgets and
+       classes; each pending request is granted once under the new set, with
+       budgets checked against the set that accepted each step); random
+       commits during top / random and top / droop_random; assertions
+       ``SwapOnlyWhenQuiet`` and ``ActiveChangesOnlyInSwap`` in the register
+       unit and ``NoAcceptUnderHold`` at the top level
 
 3. Cases from the second reading
 ================================
@@ -205,7 +211,10 @@ The table lists the cases found by reading the plan a second time.
      - The sub-entry count of each progressive module is a build-time
        constant and not part of the configuration (Section 10.1).
      - No configuration field holds a count; ``bdt_avail`` checks the map at
-       elaboration (``make lint``, ``make elab``)
+       elaboration (``make lint``, ``make elab``). With programmable counts,
+       top / cfg_sub_count_commit commits counts while the modules are off and
+       while they are on, and checks that the new count acts only once the
+       module is fully off
    * - R3
      - In the reduced build the sub-clock enables are held low, so an L2
        bank becomes available with its sub-clocks stopped, or, read as high,

@@ -473,7 +473,6 @@ module bdt_tb_top
         monitor.commit_domains(model.active_cfg.domain, regs.commit_cycle, cycle);
         monitor.commit_counts(model.active_cfg.sub_count);
       end
-      if (regs.rejected) monitor.note_disturbed(regs.commit_cycle, cycle);
       if (trace && (regs.commit_started || regs.decided || regs.swapped)) begin
         $display("TRACE cycle %0d commit: started %b decided %b swapped %b result %p", cycle,
                  regs.commit_started, regs.decided, regs.swapped, regs.result);
