@@ -562,7 +562,8 @@ package bdt_reg_model_pkg;
       where = decode(paddr);
       error = (where.access == RegUnmapped) ||
               (pwrite && where.access == RegReadOnly) ||
-              (pwrite && (where.kind == ClassShadow || where.kind == ClassSubCount) && busy);
+              (pwrite && busy && (where.kind == ClassShadow ||
+                                  (where.kind == ClassSubCount && progressive_en)));
       response.ready = 1'b1;
       response.error = error;
       if (!pwrite && !error) response.data = read_value(where);

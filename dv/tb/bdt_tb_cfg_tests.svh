@@ -1108,9 +1108,10 @@ task automatic test_cfg_reject_sub_count();
 
   apb_access(1'b1, RegCtrl, 32'h1, 4'h1, value, error);
   request = cycle;
-  // A count write while busy is refused like any shadow write
+  // A count write while busy is refused like any shadow write. Without the
+  // sequencer the register is removed and completes without error.
   apb_access(1'b1, RegSubCount, 32'h0, 4'hF, value, error);
-  if (!error) fail("SUB_COUNT write during a commit completed without pslverr_o");
+  if (error !== PROGRESSIVE_EN) fail($sformatf("SUB_COUNT write during a commit: pslverr_o %b", error));
   while (cycle < request + NumDomains + 5) apb_access(1'b0, RegCommitResult, '0, '0, value, error);
   if (value !== expected) begin
     fail($sformatf("sub-entry count commit: COMMIT_RESULT %h, expected %h", value, expected));
