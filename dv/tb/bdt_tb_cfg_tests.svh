@@ -904,6 +904,12 @@ task automatic flag_case(input int unsigned flag_address, input int unsigned fla
   apb_read_word(RegIrqStatus, value);
   if (value[irq_bit] !== 1'b1) fail($sformatf("%s: IRQ_STATUS bit cleared while the flag is set", what));
 
+  // A clear without the strobe of the flag's byte lane changes nothing
+  apb_access(1'b1, flag_address, 32'hFFFF_FFFF, ~(4'b0001 << (flag_bit / 8)), value, error);
+  ticks(1);
+  apb_access(1'b0, flag_address, '0, '0, value, error);
+  if (value[flag_bit] !== 1'b1) fail($sformatf("%s: flag cleared by a write without its strobe", what));
+
   // Flag clear in a: still 1 in a + 1, 0 from a + 2
   apb_access(1'b1, flag_address, 32'(1) << flag_bit, 4'hF, value, error);
   clear_cycle = cycle;
