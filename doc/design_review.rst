@@ -52,13 +52,13 @@ The table lists the findings of the first review.
      - A shadow write lands in a domain that the commit has already
        validated. The swap copies an unchecked weight above its budget.
      - high
-     - Shadow writes, to the domain blocks and to ``SUB_COUNT``, are refused
-       with PSLVERR and a busy bit is set from the commit request to the swap
-       or rejection (Section 11.4).
-     - Assertions ``NoShadowWriteWhileBusy``, ``NoSubCountWriteWhileBusy``,
-       ``RefusedWhileBusy``, ``ShadowStableWhileBusy`` and
-       ``SubCountStableWhileBusy`` in the register unit, not yet run by a
-       regression test; top-level commit tests not yet written
+     - Shadow writes are refused with PSLVERR and a busy bit is set from the
+       commit request to the swap or rejection (Section 11.4).
+     - top / cfg_l3_busy_refusal and top_reduced / cfg_l3_busy_refusal
+       (a shadow write of every word class in every cycle from the request
+       to the swap, and the set read back after it); top / cfg_reject_sub_count
+       for ``SUB_COUNT``; assertions ``NoShadowWriteWhileBusy`` and
+       ``ShadowStableWhileBusy`` in the register unit
    * - L4
      - Heavy throttle is active and the code falls below range, pins at zero
        or fails parity. Taking the sensor out of the loop lifts the throttle
@@ -177,11 +177,14 @@ The table lists the findings of the first review.
      - high
      - The quiescent boundary is S1 and S2 empty under the commit hold, and
        registered requests carry no configuration (Section 11.4).
-     - adm / hold_quiescent for the engine; assertions ``SwapOnlyWhenQuiet``,
-       ``ActiveChangesOnlyInSwap`` and ``SubCountChangesOnlyInSwap`` in the
-       register unit and
-       ``NoAcceptUnderHold`` at the top level, not yet run by a passing test;
-       top-level commit tests not yet written
+     - adm / hold_quiescent for the engine; top / cfg_o5_commit_pending and
+       top_reduced / cfg_o5_commit_pending (every module asks to wake, then
+       to park, across a swap that changes orders, weights, budgets and
+       classes; each pending request is granted once under the new set, with
+       budgets checked against the set that accepted each step); random
+       commits during top / random and top / droop_random; assertions
+       ``SwapOnlyWhenQuiet`` and ``ActiveChangesOnlyInSwap`` in the register
+       unit and ``NoAcceptUnderHold`` at the top level
 
 3. Cases from the second reading
 ================================
@@ -223,8 +226,9 @@ The table lists the cases found by reading the plan a second time.
        states the rule for software: a commit that changes a count while the
        module may be on gives weights that cover the largest step of both
        counts (Sections 10.1 and 10.8).
-     - Not run by a test: no test commits a count, because the count field
-       comes from the configuration unit, which is not merged. Assertions
+     - top / cfg_sub_count_commit commits counts while the modules are off
+       and while they are on, and checks that the new count acts only once
+       the module is fully off. Assertions
        ``CountLoadsOnlyWhenEmpty`` and ``CountHeldUnlessLoaded`` of
        ``bdt_prog_seq`` check that a count changes only while the module is
        fully off, and ``SubCountInRange`` of ``bdt_avail`` that it lies in 1
