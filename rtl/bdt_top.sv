@@ -136,11 +136,11 @@ module bdt_top
   // Availability interface
   // ==========================================================================
 
-  request_t   [    NUM_MODULES-1:0] req;
-  logic       [    NUM_MODULES-1:0] module_off;
-  logic       [    NUM_MODULES-1:0] grant;
-  logic       [    NUM_MODULES-1:0] grant_on;
-  logic       [    NUM_MODULES-1:0] in_flight;
+  request_t [NUM_MODULES-1:0] req;
+  logic     [NUM_MODULES-1:0] module_off;
+  logic     [NUM_MODULES-1:0] grant;
+  logic     [NUM_MODULES-1:0] grant_on;
+  logic     [NUM_MODULES-1:0] in_flight;
 
   bdt_avail #(
     .NUM_MODULES    (NUM_MODULES),
