@@ -22,7 +22,7 @@ RUN_ARGS ?=
 # Yosys-abc hangs with a long TMPDIR, so every Yosys run gets /tmp.
 YOSYS := TMPDIR=/tmp yosys
 
-.PHONY: all lint elab test formal synth synth-report mutants clean
+.PHONY: all lint elab test formal formal-ci synth synth-report mutants clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -79,9 +79,15 @@ test:
 # ============================================================================
 
 # Every SymbiYosys task, two at a time with a 20-minute time-out each. The
-# table goes to build/formal/results.txt. Not part of CI yet.
+# table goes to build/formal/results.txt. The CI set of dv/formal/ci.list
+# runs within 14 minutes and writes build/formal/results_ci.txt.
+FORMAL_JOBS ?= 2
+
 formal:
-	python3 dv/formal/run_formal.py
+	python3 dv/formal/run_formal.py -j $(FORMAL_JOBS)
+
+formal-ci:
+	python3 dv/formal/run_formal.py --ci -j $(FORMAL_JOBS)
 
 # ============================================================================
 # Synthesis

@@ -1,6 +1,7 @@
 +incdir+rtl
 rtl/bdt_pkg.sv
 rtl/bdt_gate_fsm.sv
+rtl/bdt_prog_seq.sv
 rtl/bdt_avail.sv
 rtl/bdt_adm_queue.sv
 rtl/bdt_adm_window.sv
@@ -8,6 +9,7 @@ rtl/bdt_adm_grant.sv
 rtl/bdt_adm_aging.sv
 rtl/bdt_adm_bypass.sv
 rtl/bdt_admission.sv
+bdt_formal_pkg.sv
 bdt_formal_dut.sv
 bdt_formal_membership.sv
 bdt_formal_cfg_check.sv

@@ -77,16 +77,16 @@ budget_tree_step:  read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_f
 budget_order:  read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=3
 budget_scan:   read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=1
 budget_engine: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=0
-budget:        read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=1 -G ASSUME_STEP=1 -G ASSUME_ENGINE=1
+budget:        read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=1 -G ASSUME_EDGES=1 -G ASSUME_STEP=1 -G ASSUME_ENGINE=1
 edges:         read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=2
 gates:         read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_gates
 requests:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=4
 step:          read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=6 -G ASSUME_EDGES=1
-latency:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=5 -G AGING_MAX=39
-latency_case:  read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=5 -G AGING_MAX=39 -G SHARED_CASE=1
+latency:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=5 -G PROGRESSIVE=0 -G AGING_MAX=39
+latency_case:  read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=5 -G PROGRESSIVE=0 -G AGING_MAX=39 -G SHARED_CASE=1
 cover_safety:  read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=0 -G COVER=1
-aging_limit:   read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=5 -G AGING_MIN=40 -G AGING_MAX=40
-cover_latency: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=5 -G AGING_MAX=39 -G COVER=1
+aging_limit:   read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=5 -G PROGRESSIVE=0 -G AGING_MIN=40 -G AGING_MAX=40
+cover_latency: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=5 -G PROGRESSIVE=0 -G AGING_MAX=39 -G COVER=1
 b2_first:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2 -G SHARED=0
 b2_last:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2 -G SHARED=10
 b2_aging:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2 -G SHARED=0 -G FREE_AGING=1
@@ -106,6 +106,7 @@ hcov:          prep -top bdt_formal_harness
 [files]
 ../../rtl
 bdt_formal.f
+bdt_formal_pkg.sv
 bdt_formal_dut.sv
 bdt_formal_membership.sv
 bdt_formal_cfg_check.sv

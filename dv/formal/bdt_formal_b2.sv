@@ -173,6 +173,8 @@ module bdt_formal_b2
     .idle_i            ('0),
     .hint_i            ('0),
     .freeze_i          ('0),
+    .fallback_i        ('0),
+    .sub_count_i       ('0),
     .req_o             (req),
     .grant_o           (grant),
     .grant_on_o        (grant_on),

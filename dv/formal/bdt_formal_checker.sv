@@ -6,12 +6,14 @@
 
 module bdt_formal_checker
   import bdt_pkg::*;
+  import bdt_formal_pkg::*;
 #(
   parameter int unsigned NUM_MODULES     = FormalModules,
   parameter int unsigned NUM_DOMAINS     = FormalDomains,
   parameter int unsigned NUM_ENTRIES     = FormalEntries,
   parameter floorplan_t  FLOORPLAN       = FormalFloorplan,
   parameter int unsigned NUM_PROGRESSIVE = 1,
+  parameter bit          PROGRESSIVE     = 1'b1,
   parameter int unsigned LATENCY_BOUND   = 48
 ) (
   input  logic                                                clk_i,
@@ -21,7 +23,9 @@ module bdt_formal_checker
   input  logic                                                latency_class_i,
   input  logic        [NUM_MODULES-1:0]                       demand_i,
   input  logic        [NUM_MODULES-1:0]                       hint_i,
+  input  logic        [NUM_MODULES-1:0]                       idle_i,
   input  logic        [NUM_DOMAINS-1:0]                       freeze_i,
+  input  logic        [NUM_DOMAINS-1:0]                       fallback_i,
   input  request_t    [NUM_MODULES-1:0]                       req_i,
   input  logic        [NUM_MODULES-1:0]                       grant_i,
   input  logic        [NUM_MODULES-1:0]                       grant_on_i,
@@ -33,8 +37,16 @@ module bdt_formal_checker
   input  sum_t        [NUM_DOMAINS-1:0]                       step_i
 );
 
-  localparam int unsigned WaitWidth = 7;
-  localparam int unsigned RiseWidth = 7;
+  localparam int unsigned WaitWidth     = 7;
+  localparam int unsigned RiseWidth     = 7;
+  localparam int unsigned PositionWidth = 4;
+  localparam int unsigned ProgModule    = FormalProgModule;
+  localparam int unsigned ProgCount     = PROGRESSIVE ? FormalProgCount : 0;
+
+  localparam int unsigned LastSub       = PROGRESSIVE ? FormalProgCount - 1 : 0;
+
+  localparam logic [NUM_MODULES-1:0]   Progressive = PROGRESSIVE ? NUM_MODULES'(1) << ProgModule : '0;
+  localparam logic [MaxSubEntries-1:0] Wired       = MaxSubEntries'((1 << ProgCount) - 1);
 
   // ==========================================================================
   // Configuration view
@@ -57,26 +69,83 @@ module bdt_formal_checker
   );
 
   // ==========================================================================
+  // Sequence position
+  // ==========================================================================
+
+  logic [MaxSubEntries-1:0] sub_clk_en_q;
+  logic [MaxSubEntries-1:0] sub_expected;
+  logic [MaxSubEntries-1:0] sub_rise;
+  logic [MaxSubEntries-1:0] sub_fall;
+  logic [PositionWidth-1:0] position_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      position_q   <= '0;
+      sub_clk_en_q <= '0;
+    end else begin
+      sub_clk_en_q <= sub_clk_en_i[0];
+      if (grant_i[ProgModule] && grant_on_i[ProgModule]) begin
+        position_q <= position_q + 1'b1;
+      end else if (grant_i[ProgModule]) begin
+        position_q <= position_q - 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < MaxSubEntries; k++) begin
+      sub_expected[k] = k < ProgCount && PositionWidth'(k) < position_q;
+    end
+  end
+
+  assign sub_rise = sub_clk_en_i[0] & ~sub_clk_en_q;
+  assign sub_fall = ~sub_clk_en_i[0] & sub_clk_en_q;
+
+  // ==========================================================================
   // Clock-enable steps and windows
   // ==========================================================================
 
+  // A step is a clock-enable edge, or a sub-clock edge of the progressive
+  // module, and it is charged against the budget set that S1 used, which
+  // follows the fallback input of three cycles before.
   logic [NUM_MODULES-1:0]                      clk_en_q;
+  logic [NUM_MODULES-1:0]                      rise;
+  logic [NUM_MODULES-1:0]                      fall;
+  logic [NUM_MODULES-1:0]                      settled_clock;
   logic [NUM_DOMAINS-1:0]                      freeze_q;
+  logic [NUM_DOMAINS-1:0][2:0]                 fallback_q;
   sum_t [NUM_DOMAINS-1:0]                      step_report_q;
   sum_t [NUM_DOMAINS-1:0]                      step;
-  sum_t [NUM_DOMAINS-1:0]                      window;
+  logic [NUM_DOMAINS-1:0]                      charged;
+  budget_set_t [NUM_DOMAINS-1:0]               budget;
+  logic [NUM_DOMAINS-1:0]                      window_ok;
   sum_t [NUM_DOMAINS-1:0][WindowLength-2:0]    history_q;
   logic [NUM_MODULES-1:0][RiseWidth-1:0]       rise_age_q;
 
   always_comb begin
+    for (int unsigned m = 0; m < NUM_MODULES; m++) begin
+      rise[m]          = Progressive[m] ? sub_rise != '0 : clk_en_i[m] && !clk_en_q[m];
+      fall[m]          = Progressive[m] ? sub_fall != '0 : !clk_en_i[m] && clk_en_q[m];
+      settled_clock[m] = Progressive[m] ? sub_clk_en_i[0][LastSub] : clk_en_i[m];
+    end
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
-      step[d] = '0;
+      sum_t suffix;
+      step[d]    = '0;
+      charged[d] = 1'b0;
       for (int unsigned m = 0; m < NUM_MODULES; m++) begin
-        if (enabled[m][d] && clk_en_i[m] && !clk_en_q[m]) step[d] = step[d] + sum_t'(weight[m][d]);
-        if (enabled[m][d] && !clk_en_i[m] && clk_en_q[m]) step[d] = step[d] - sum_t'(weight[m][d]);
+        if (enabled[m][d] && rise[m]) step[d] = step[d] + sum_t'(weight[m][d]);
+        if (enabled[m][d] && fall[m]) step[d] = step[d] - sum_t'(weight[m][d]);
+        charged[d] |= enabled[m][d] && (rise[m] || fall[m]);
       end
-      window[d] = step[d];
-      for (int unsigned i = 0; i < WindowLength - 1; i++) window[d] = window[d] + history_q[d][i];
+      budget[d]    = fallback_q[d][2] ? domain_cfg_i[d].fallback : domain_cfg_i[d].normal;
+      suffix       = step[d];
+      window_ok[d] = 1'b1;
+      for (int unsigned i = 0; i < WindowLength; i++) begin
+        if (i > 0) suffix = suffix + history_q[d][i-1];
+        if (suffix > sum_t'(budget[d].window_up) || suffix < -sum_t'(budget[d].window_down)) begin
+          window_ok[d] = 1'b0;
+        end
+      end
     end
   end
 
@@ -84,6 +153,7 @@ module bdt_formal_checker
     if (!rst_ni) begin
       clk_en_q      <= '0;
       freeze_q      <= '0;
+      fallback_q    <= '0;
       step_report_q <= '0;
       history_q     <= '0;
       rise_age_q    <= '0;
@@ -92,10 +162,11 @@ module bdt_formal_checker
       freeze_q      <= freeze_i;
       step_report_q <= step_i;
       for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
-        history_q[d] <= {history_q[d][WindowLength-3:0], step[d]};
+        fallback_q[d] <= {fallback_q[d][1:0], fallback_i[d]};
+        history_q[d]  <= {history_q[d][WindowLength-3:0], step[d]};
       end
       for (int unsigned m = 0; m < NUM_MODULES; m++) begin
-        rise_age_q[m] <= !clk_en_i[m]       ? '0
+        rise_age_q[m] <= !settled_clock[m]  ? '0
                        : (&rise_age_q[m])   ? rise_age_q[m]
                        : rise_age_q[m] + 1'b1;
       end
@@ -134,10 +205,9 @@ module bdt_formal_checker
   // ==========================================================================
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain
-    `BDT_ASSERT(a_step_up,     step[d] <= sum_t'(domain_cfg_i[d].normal.up))
-    `BDT_ASSERT(a_step_down,   step[d] >= -sum_t'(domain_cfg_i[d].normal.down))
-    `BDT_ASSERT(a_window_up,   window[d] <= sum_t'(domain_cfg_i[d].normal.window_up))
-    `BDT_ASSERT(a_window_down, window[d] >= -sum_t'(domain_cfg_i[d].normal.window_down))
+    `BDT_ASSERT(a_step_up,     charged[d] |-> step[d] <= sum_t'(budget[d].up))
+    `BDT_ASSERT(a_step_down,   charged[d] |-> step[d] >= -sum_t'(budget[d].down))
+    `BDT_ASSERT(a_windows,     charged[d] |-> window_ok[d])
     `BDT_ASSERT(a_step_report, step[d] == step_report_q[d])
   end
 
@@ -145,7 +215,13 @@ module bdt_formal_checker
   // Clock enables, availability and requests
   // ==========================================================================
 
-  `BDT_ASSERT(a_sub_clk_low, sub_clk_en_i == '0)
+  // Sub-clocks are the position as a thermometer, one step per grant
+  `BDT_ASSERT(a_sub_clk_position, sub_clk_en_i[0] == sub_expected)
+  `BDT_ASSERT(a_sub_clk_rows, NUM_PROGRESSIVE == 1 || sub_clk_en_i[NUM_PROGRESSIVE-1:1] == '0)
+  `BDT_ASSERT(a_step_within_walk,
+              !PROGRESSIVE || !grant_i[ProgModule]
+              || (grant_on_i[ProgModule] ? position_q < PositionWidth'(ProgCount) : position_q != '0))
+  `BDT_ASSERT(a_clock_first_sub, !PROGRESSIVE || clk_en_i[ProgModule] == sub_clk_en_i[0][0])
 
   for (genvar m = 0; m < NUM_MODULES; m++) begin : g_module
     logic       frozen;
@@ -154,12 +230,16 @@ module bdt_formal_checker
     logic       off_req;
     logic       bypass;
     logic       bypass_q;
+    logic       park;
+    logic       walked_up;
 
     assign frozen  = (enabled[m] & freeze_q) != '0;
     assign settle  = (module_cfg_i[m].settle == '0) ? 6'd1 : module_cfg_i[m].settle;
     assign on_req  = req_i[m].valid && req_i[m].dir == DirOn;
     assign off_req = req_i[m].valid && req_i[m].dir == DirOff;
     assign bypass  = hint_i[m] && module_off_i[m] && !req_i[m].valid && !in_flight_i[m];
+    assign park    = idle_i[m] && !demand_i[m] && !hint_i[m];
+    assign walked_up = !Progressive[m] || (sub_clk_en_i[0] & Wired) == Wired;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) bypass_q <= 1'b0;
@@ -167,13 +247,13 @@ module bdt_formal_checker
     end
 
     // Clock enables move only on grants, and every grant moves one
-    `BDT_ASSERT(a_rise_on_grant,  $rose(clk_en_i[m]) |-> $past(grant_i[m] && grant_on_i[m]))
-    `BDT_ASSERT(a_fall_on_grant,  $fell(clk_en_i[m]) |-> $past(grant_i[m] && !grant_on_i[m]))
-    `BDT_ASSERT(a_on_grant_rises, grant_i[m] && grant_on_i[m] |=> $rose(clk_en_i[m]))
-    `BDT_ASSERT(a_off_grant_falls, grant_i[m] && !grant_on_i[m] |=> $fell(clk_en_i[m]))
+    `BDT_ASSERT(a_rise_on_grant,  rise[m] |-> $past(grant_i[m] && grant_on_i[m]))
+    `BDT_ASSERT(a_fall_on_grant,  fall[m] |-> $past(grant_i[m] && !grant_on_i[m]))
+    `BDT_ASSERT(a_on_grant_rises, grant_i[m] && grant_on_i[m] |=> rise[m])
+    `BDT_ASSERT(a_off_grant_falls, grant_i[m] && !grant_on_i[m] |=> fall[m])
 
-    // Available only with the clock settled
-    `BDT_ASSERT(a_available_clock,  available_i[m] |-> clk_en_i[m])
+    // Available only with the clock, and every sub-clock, settled
+    `BDT_ASSERT(a_available_clock,  available_i[m] |-> clk_en_i[m] && walked_up)
     `BDT_ASSERT(a_available_settle, available_i[m] |-> rise_age_q[m] >= RiseWidth'(settle))
 
     // Requests neither lost nor granted twice
@@ -182,7 +262,12 @@ module bdt_formal_checker
     `BDT_ASSERT(a_grant_matches,
                 grant_i[m] |-> (open[m] && open_on[m] == grant_on_i[m])
                                || (grant_on_i[m] && bypass_q))
-    `BDT_ASSERT(a_on_kept,  on_req && !(grant_i[m] && grant_on_i[m]) |=> on_req)
+    `BDT_ASSERT(a_grant_follows_request,
+                grant_i[m] |-> ($past(req_i[m].valid) && $past(req_i[m].dir) == dir_e'(grant_on_i[m]))
+                               || (grant_on_i[m] && bypass_q))
+    `BDT_ASSERT(a_in_flight_once, in_flight_i[m] |=> !in_flight_i[m])
+    `BDT_ASSERT(a_on_kept,
+                on_req && !(grant_i[m] && grant_on_i[m]) && !(Progressive[m] && park) |=> on_req)
     `BDT_ASSERT(a_off_kept, off_req && !grant_i[m] && !demand_i[m] && !hint_i[m] |=> off_req)
 
     // Grant latency over the class of the specification

@@ -5,12 +5,13 @@
 module bdt_formal_dut
   import bdt_pkg::*;
 #(
-  parameter int unsigned      NUM_MODULES     = FormalModules,
-  parameter int unsigned      NUM_DOMAINS     = FormalDomains,
-  parameter int unsigned      NUM_ENTRIES     = FormalEntries,
-  parameter floorplan_t       FLOORPLAN       = FormalFloorplan,
-  parameter int unsigned      NUM_PROGRESSIVE = 1,
-  parameter progressive_map_t PROGRESSIVE_MAP = '0
+  parameter int unsigned       NUM_MODULES      = FormalModules,
+  parameter int unsigned       NUM_DOMAINS      = FormalDomains,
+  parameter int unsigned       NUM_ENTRIES      = FormalEntries,
+  parameter floorplan_t        FLOORPLAN        = FormalFloorplan,
+  parameter int unsigned       NUM_PROGRESSIVE  = 1,
+  parameter progressive_map_t  PROGRESSIVE_MAP  = '0,
+  parameter domain_cfg_array_t RESET_DOMAIN_CFG = DefaultConfig.domain
 ) (
   input  logic                                                 clk_i,
   input  logic                                                 rst_ni,
@@ -21,6 +22,12 @@ module bdt_formal_dut
   input  logic         [NUM_MODULES-1:0]                       idle_i,
   input  logic         [NUM_MODULES-1:0]                       hint_i,
   input  logic         [NUM_DOMAINS-1:0]                       freeze_i,
+  input  logic         [NUM_DOMAINS-1:0]                       fallback_i,
+  // Sub-entry count of each row, for the programmable count. The
+  // availability interface does not take it yet, so it is left open.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  sub_count_t   [NUM_PROGRESSIVE-1:0]                   sub_count_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   output request_t     [NUM_MODULES-1:0]                       req_o,
   output logic         [NUM_MODULES-1:0]                       grant_o,
   output logic         [NUM_MODULES-1:0]                       grant_on_o,
@@ -38,10 +45,11 @@ module bdt_formal_dut
   // ==========================================================================
 
   bdt_admission #(
-    .NUM_MODULES (NUM_MODULES),
-    .NUM_DOMAINS (NUM_DOMAINS),
-    .NUM_ENTRIES (NUM_ENTRIES),
-    .FLOORPLAN   (FLOORPLAN)
+    .NUM_MODULES      (NUM_MODULES),
+    .NUM_DOMAINS      (NUM_DOMAINS),
+    .NUM_ENTRIES      (NUM_ENTRIES),
+    .FLOORPLAN        (FLOORPLAN),
+    .RESET_DOMAIN_CFG (RESET_DOMAIN_CFG)
   ) u_admission (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
@@ -51,7 +59,7 @@ module bdt_formal_dut
     .module_off_i      (module_off_o),
     .bypass_hint_i     (hint_i),
     .freeze_i          (freeze_i),
-    .fallback_i        ('0),
+    .fallback_i        (fallback_i),
     .hold_i            (1'b0),
     .grant_o           (grant_o),
     .grant_on_o        (grant_on_o),

@@ -16,7 +16,8 @@ module bdt_formal_engine
   input  request_t    [FormalModules-1:0]     req_i,
   input  logic        [FormalModules-1:0]     module_off_i,
   input  logic        [FormalModules-1:0]     hint_i,
-  input  logic        [FormalDomains-1:0]     freeze_i
+  input  logic        [FormalDomains-1:0]     freeze_i,
+  input  logic        [FormalDomains-1:0]     fallback_i
 );
 
   localparam int unsigned NumModules = FormalModules;
@@ -90,7 +91,7 @@ module bdt_formal_engine
     .module_off_i      (module_off_i),
     .bypass_hint_i     (hint_i),
     .freeze_i          (freeze_i),
-    .fallback_i        ('0),
+    .fallback_i        (fallback_i),
     .hold_i            (1'b0),
     .grant_o           (grant),
     .grant_on_o        (grant_on),
@@ -108,12 +109,42 @@ module bdt_formal_engine
   sum_t [NumDomains-1:0][WindowLength-2:0] history;
   logic [NumDomains-1:0]                   step_ok;
   logic [NumDomains-1:0]                   window_ok;
+  logic [NumDomains-1:0]                   charged;
+  logic [NumDomains-1:0]                   fallback_q;
+  logic [NumDomains-1:0]                   fallback_s1_q;
+
+  // A step of S2 in cycle t was accepted by S1 in t - 1, under the
+  // fallback input of t - 2. A domain is charged when S2 grants any module
+  // with an enabled entry in it.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      fallback_q    <= '0;
+      fallback_s1_q <= '0;
+    end else begin
+      fallback_q    <= fallback_i;
+      fallback_s1_q <= fallback_q;
+    end
+  end
+
+  always_comb begin
+    charged = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      for (int unsigned e = 0; e < FormalEntries; e++) begin
+        if (FormalFloorplan[d][e].valid && domain_cfg[d].entry[e].enable
+            && grant[int'(FormalFloorplan[d][e].module_id)]) begin
+          charged[d] = 1'b1;
+        end
+      end
+    end
+  end
 
   bdt_formal_window u_window (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
     .domain_cfg_i (domain_cfg),
     .step_i       (step),
+    .charged_i    (charged),
+    .fallback_i   (fallback_s1_q),
     .window_o     (window),
     .history_o    (history),
     .step_ok_o    (step_ok),
@@ -253,7 +284,7 @@ module bdt_formal_engine
     end
 
     // ------------------------------------------------------------------------
-    // History extrema and suffix sums
+    // History extrema
     // ------------------------------------------------------------------------
 
     // history[d][0] is the step of the previous cycle. Prefix k of the older
@@ -261,7 +292,6 @@ module bdt_formal_engine
     sum_t [Older:0]        older_prefix;
     sum_t [Older-1:0]      older_max;
     sum_t [Older-1:0]      older_min;
-    sum_t [WindowLength:1] suffix;
 
     always_comb begin
       older_prefix[0] = '0;
@@ -275,10 +305,6 @@ module bdt_formal_engine
           if (older_prefix[j] > older_max[k]) older_max[k] = older_prefix[j];
           if (older_prefix[j] < older_min[k]) older_min[k] = older_prefix[j];
         end
-      end
-      suffix[1] = step[d];
-      for (int unsigned j = 2; j <= WindowLength; j++) begin
-        suffix[j] = suffix[j-1] + history[d][j-2];
       end
     end
 
@@ -392,10 +418,6 @@ module bdt_formal_engine
         if (LEMMA == LemmaBudget && (d == DOMAIN || DOMAIN == NumDomains)) begin
           assert (step_ok[d]);
           assert (window_ok[d]);
-          for (int unsigned j = 1; j <= WindowLength; j++) begin
-            assert (suffix[j] <= sum_t'(domain_cfg[d].normal.window_up));
-            assert (suffix[j] >= -sum_t'(domain_cfg[d].normal.window_down));
-          end
           for (int unsigned k = 0; k < Older; k++) begin
             assert (engine_history[k] == history[d][k]);
             assert (engine_max[k] == older_max[k]);

@@ -4,15 +4,18 @@
 
 module bdt_formal_harness
   import bdt_pkg::*;
+  import bdt_formal_pkg::*;
 #(
-  parameter int unsigned PROPERTY      = 1,
-  parameter bit          COVER         = 1'b0,
-  parameter bit          SHARED_CASE   = 1'b0,
-  parameter bit          ASSUME_EDGES  = 1'b0,
-  parameter bit          ASSUME_STEP   = 1'b0,
-  parameter bit          ASSUME_ENGINE = 1'b0,
-  parameter int unsigned AGING_MIN     = 0,
-  parameter int unsigned AGING_MAX     = 255
+  parameter int unsigned PROPERTY       = 1,
+  parameter bit          COVER          = 1'b0,
+  parameter bit          PROGRESSIVE    = 1'b1,
+  parameter bit          FREE_SUB_COUNT = 1'b0,
+  parameter bit          SHARED_CASE    = 1'b0,
+  parameter bit          ASSUME_EDGES   = 1'b0,
+  parameter bit          ASSUME_STEP    = 1'b0,
+  parameter bit          ASSUME_ENGINE  = 1'b0,
+  parameter int unsigned AGING_MIN      = 0,
+  parameter int unsigned AGING_MAX      = 255
 ) (
   input  logic                                clk_i,
   input  logic                                rst_ni,
@@ -22,7 +25,9 @@ module bdt_formal_harness
   input  logic        [FormalModules-1:0]     demand_i,
   input  logic        [FormalModules-1:0]     idle_i,
   input  logic        [FormalModules-1:0]     hint_i,
-  input  logic        [FormalDomains-1:0]     freeze_i
+  input  logic        [FormalDomains-1:0]     freeze_i,
+  input  logic        [FormalDomains-1:0]     fallback_i,
+  input  sub_count_t                          sub_count_i
 );
 
   localparam int unsigned NumModules   = FormalModules;
@@ -43,6 +48,70 @@ module bdt_formal_harness
   localparam bit LatencyClass = PROPERTY == PropLatency;
 
   // ==========================================================================
+  // Progressive row
+  // ==========================================================================
+
+  localparam int unsigned ProgModule    = FormalProgModule;
+  localparam int unsigned ProgCount     = FormalProgCount;
+  localparam int unsigned PositionWidth = 4;
+
+  localparam logic [NumModules-1:0] Progressive = PROGRESSIVE ? NumModules'(1) << ProgModule : '0;
+
+  localparam progressive_map_t ProgressiveMap = formal_progressive_map(PROGRESSIVE);
+
+  // ==========================================================================
+  // Directed and reset configurations
+  // ==========================================================================
+
+  // Directed case: module 6 is shared by domains 0 and 1 at weight 2 against
+  // a window budget of 3, and modules 0 and 2 carry weight 2 in one domain
+  // each. Every other weight is 0 and every candidate is enabled.
+  typedef domain_cfg_t [NumDomains-1:0] formal_domain_cfg_t;
+
+  function automatic formal_domain_cfg_t shared_case_cfg();
+    formal_domain_cfg_t cfg;
+    cfg = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      cfg[d].normal   = '{up: 8'd2, down: 8'd2, window_up: 10'd3, window_down: 10'd3};
+      cfg[d].fallback = cfg[d].normal;
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        cfg[d].order[e]        = entry_id_t'(e);
+        cfg[d].entry[e].enable = FormalFloorplan[d][e].valid;
+        if (FormalFloorplan[d][e].valid && d < 2
+            && FormalFloorplan[d][e].module_id inside {module_id_t'(0), module_id_t'(2),
+                                                       module_id_t'(6)}) begin
+          cfg[d].entry[e].weight = weight_t'(2);
+        end
+      end
+    end
+    return cfg;
+  endfunction
+
+  localparam formal_domain_cfg_t SharedCaseCfg = shared_case_cfg();
+
+  // Reset values of the scan-order copies: the directed case, or identity
+  // orders with every entry enabled. A free configuration that differs from
+  // it makes the first cycle after reset a changed-order cycle, as a commit
+  // does at the top level.
+  function automatic domain_cfg_array_t reset_domain_cfg();
+    domain_cfg_array_t cfg;
+    cfg = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      if (SHARED_CASE) begin
+        cfg[d] = SharedCaseCfg[d];
+      end else begin
+        for (int unsigned e = 0; e < MaxEntries; e++) begin
+          cfg[d].order[e]        = entry_id_t'(e % NumEntries);
+          cfg[d].entry[e].enable = e < NumEntries && FormalFloorplan[d][e].valid;
+        end
+      end
+    end
+    return cfg;
+  endfunction
+
+  localparam domain_cfg_array_t ResetDomainCfg = reset_domain_cfg();
+
+  // ==========================================================================
   // Free configuration and inputs
   // ==========================================================================
 
@@ -60,11 +129,13 @@ module bdt_formal_harness
   domain_cfg_t [NumDomains-1:0] domain_cfg;
   age_t                         aging_threshold;
   module_cfg_t [NumModules-1:0] module_cfg;
+  sub_count_t                   sub_count_free;
 
   always @(posedge clk_i) begin
     domain_cfg      <= domain_cfg_i;
     aging_threshold <= aging_threshold_i;
     module_cfg      <= module_cfg_i;
+    sub_count_free  <= sub_count_i;
   end
 
   always @(posedge clk_i) begin
@@ -72,6 +143,21 @@ module bdt_formal_harness
       assume (domain_cfg_i == domain_cfg);
       assume (aging_threshold_i == aging_threshold);
       assume (module_cfg_i == module_cfg);
+    end
+  end
+
+  // The programmable count is free in every cycle, from 2 to the largest
+  // count; the build-time count is a constant.
+  sub_count_t sub_count;
+
+  assign sub_count = !PROGRESSIVE   ? '0
+                   : FREE_SUB_COUNT ? sub_count_free
+                   :                  sub_count_t'(ProgCount);
+
+  always @(posedge clk_i) begin
+    if (FREE_SUB_COUNT) begin
+      assume (sub_count_free >= sub_count_t'(2));
+      assume (sub_count_free <= sub_count_t'(MaxSubEntries));
     end
   end
 
@@ -93,8 +179,13 @@ module bdt_formal_harness
   logic     [NumModules-1:0]                  idle;
   logic     [NumModules-1:0]                  hint;
   logic     [NumDomains-1:0]                  freeze;
+  logic     [NumDomains-1:0]                  fallback;
 
-  bdt_formal_dut u_dut (
+  bdt_formal_dut #(
+    .NUM_PROGRESSIVE  (1),
+    .PROGRESSIVE_MAP  (ProgressiveMap),
+    .RESET_DOMAIN_CFG (ResetDomainCfg)
+  ) u_dut (
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
     .domain_cfg_i      (domain_cfg),
@@ -104,6 +195,8 @@ module bdt_formal_harness
     .idle_i            (idle),
     .hint_i            (hint),
     .freeze_i          (freeze),
+    .fallback_i        (fallback),
+    .sub_count_i       (sub_count),
     .req_o             (req),
     .grant_o           (grant),
     .grant_on_o        (grant_on),
@@ -158,7 +251,8 @@ module bdt_formal_harness
   assign demand = (LatencyClass ? demand_i & ~quiet : demand_i) & case_mask;
   assign idle   = (LatencyClass ? idle_i & ~quiet   : idle_i) & {NumModules{!SHARED_CASE}};
   assign hint   = (LatencyClass ? hint_i & ~quiet   : hint_i) & {NumModules{!SHARED_CASE}};
-  assign freeze = LatencyClass ? '0 : freeze_i;
+  assign freeze   = LatencyClass ? '0 : freeze_i;
+  assign fallback = LatencyClass ? '0 : fallback_i;
 
   // ==========================================================================
   // Configuration
@@ -187,31 +281,6 @@ module bdt_formal_harness
     .shared_o     (shared)
   );
 
-  // Directed case: module 6 is shared by domains 0 and 1 at weight 2 against
-  // a window budget of 3, and modules 0 and 2 carry weight 2 in one domain
-  // each. Every other weight is 0 and every candidate is enabled.
-  typedef domain_cfg_t [NumDomains-1:0] formal_domain_cfg_t;
-
-  function automatic formal_domain_cfg_t shared_case_cfg();
-    formal_domain_cfg_t cfg;
-    cfg = '0;
-    for (int unsigned d = 0; d < NumDomains; d++) begin
-      cfg[d].normal   = '{up: 8'd2, down: 8'd2, window_up: 10'd3, window_down: 10'd3};
-      cfg[d].fallback = cfg[d].normal;
-      for (int unsigned e = 0; e < NumEntries; e++) begin
-        cfg[d].order[e]        = entry_id_t'(e);
-        cfg[d].entry[e].enable = FormalFloorplan[d][e].valid;
-        if (FormalFloorplan[d][e].valid && d < 2
-            && FormalFloorplan[d][e].module_id inside {module_id_t'(0), module_id_t'(2),
-                                                       module_id_t'(6)}) begin
-          cfg[d].entry[e].weight = weight_t'(2);
-        end
-      end
-    end
-    return cfg;
-  endfunction
-
-  localparam formal_domain_cfg_t SharedCaseCfg = shared_case_cfg();
 
   // The latency class bounds the aging threshold (interface, Section 7.12).
   always @(posedge clk_i) begin
@@ -229,36 +298,55 @@ module bdt_formal_harness
 
   request_t [NumModules-1:0]                 req_q;
   logic     [NumModules-1:0]                 clk_en_q;
+  logic     [MaxSubEntries-1:0]              sub_clk_en_q;
   logic     [NumModules-1:0]                 grant_q;
   logic     [NumModules-1:0]                 grant_on_q;
   logic     [NumModules-1:0]                 wake_q;
+  logic     [NumModules-1:0]                 park_q;
   logic     [NumModules-1:0]                 bypass_q;
+  logic     [NumModules-1:0]                 in_flight_q;
   logic     [NumDomains-1:0]                 freeze_q;
+  logic     [NumDomains-1:0]                 fallback_q;
+  logic     [NumDomains-1:0]                 fallback_s1_q;
+  logic     [NumDomains-1:0]                 fallback_s2_q;
   sum_t     [NumDomains-1:0]                 step_report_q;
   logic     [NumModules-1:0][RiseWidth-1:0]  rise_age_q;
+  logic     [NumModules-1:0]                 settled_clock;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       req_q         <= '0;
       clk_en_q      <= '0;
+      sub_clk_en_q  <= '0;
       grant_q       <= '0;
       grant_on_q    <= '0;
       wake_q        <= '0;
+      park_q        <= '0;
       bypass_q      <= '0;
+      in_flight_q   <= '0;
       freeze_q      <= '0;
+      fallback_q    <= '0;
+      fallback_s1_q <= '0;
+      fallback_s2_q <= '0;
       step_report_q <= '0;
       rise_age_q    <= '0;
     end else begin
       req_q         <= req;
       clk_en_q      <= clk_en;
+      sub_clk_en_q  <= sub_clk_en[0];
       grant_q       <= grant;
       grant_on_q    <= grant_on;
       wake_q        <= demand | hint;
+      park_q        <= idle & ~(demand | hint);
+      in_flight_q   <= in_flight;
       freeze_q      <= freeze;
+      fallback_q    <= fallback;
+      fallback_s1_q <= fallback_q;
+      fallback_s2_q <= fallback_s1_q;
       step_report_q <= step_report;
       for (int unsigned m = 0; m < NumModules; m++) begin
         bypass_q[m]   <= hint[m] && module_off[m] && !req[m].valid && !in_flight[m];
-        rise_age_q[m] <= !clk_en[m]          ? '0
+        rise_age_q[m] <= !settled_clock[m]   ? '0
                        : (&rise_age_q[m])    ? rise_age_q[m]
                        : rise_age_q[m] + 1'b1;
       end
@@ -266,36 +354,94 @@ module bdt_formal_harness
   end
 
   // ==========================================================================
+  // Sequence position
+  // ==========================================================================
+
+  // The position counts the progressive module's ON grants less its OFF
+  // grants. A programmable count is taken only while the position is 0.
+  logic [PositionWidth-1:0] position_q;
+  logic [PositionWidth-1:0] position_before_q;
+  sub_count_t               count_q;
+  sub_count_t               count;
+  logic [MaxSubEntries-1:0] sub_expected;
+  logic [MaxSubEntries-1:0] sub_rise;
+  logic [MaxSubEntries-1:0] sub_fall;
+
+  assign count = (position_q == '0) ? sub_count : count_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      position_q        <= '0;
+      position_before_q <= '0;
+      count_q           <= '0;
+    end else begin
+      position_before_q <= position_q;
+      count_q           <= count;
+      if (grant[ProgModule] && grant_on[ProgModule]) begin
+        position_q <= position_q + 1'b1;
+      end else if (grant[ProgModule]) begin
+        position_q <= position_q - 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k < MaxSubEntries; k++) begin
+      sub_expected[k] = PositionWidth'(k) < position_q && k < int'(count);
+    end
+  end
+
+  assign sub_rise = sub_clk_en[0] & ~sub_clk_en_q;
+  assign sub_fall = ~sub_clk_en[0] & sub_clk_en_q;
+
+  // A step of a module is a clock-enable edge, or for the progressive
+  // module a sub-clock edge, and it clocks in once the last sub-entry is on.
+  logic [NumModules-1:0] rise;
+  logic [NumModules-1:0] fall;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      rise[m]          = Progressive[m] ? sub_rise != '0 : clk_en[m] && !clk_en_q[m];
+      fall[m]          = Progressive[m] ? sub_fall != '0 : !clk_en[m] && clk_en_q[m];
+      settled_clock[m] = Progressive[m] ? count != '0 && sub_clk_en[0][count-1'b1] : clk_en[m];
+    end
+  end
+
+  // ==========================================================================
   // Domain steps from the clock enables
   // ==========================================================================
 
-  logic [NumModules-1:0] rise;
-  logic [NumModules-1:0] fall;
   sum_t [NumDomains-1:0] step;
   sum_t [NumDomains-1:0] window;
   logic [NumDomains-1:0] step_ok;
   logic [NumDomains-1:0] window_ok;
-
-  assign rise = clk_en & ~clk_en_q;
-  assign fall = ~clk_en & clk_en_q;
+  logic [NumDomains-1:0] charged;
+  logic [NumDomains-1:0] engine_charged;
 
   // One signed weight per module, summed in module order. The engine sums
   // the same operands in entry order, which is module order in every
-  // floorplan, so the solvers only have to match the adder trees.
+  // floorplan, so the solvers only have to match the adder trees. The edge
+  // checks prove that a progressive module changes one sub-clock per cycle.
   always_comb begin
     sum_t operand;
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      step[d] = '0;
+      step[d]           = '0;
+      charged[d]        = 1'b0;
+      engine_charged[d] = 1'b0;
       for (int unsigned m = 0; m < NumModules; m++) begin
         operand = !enabled[m][d] ? '0
                 : rise[m]        ? sum_t'(weight[m][d])
                 : fall[m]        ? -sum_t'(weight[m][d])
                 :                  '0;
-        step[d] = step[d] + operand;
+        step[d]           = step[d] + operand;
+        charged[d]        = charged[d] || (enabled[m][d] && (rise[m] || fall[m]));
+        engine_charged[d] = engine_charged[d] || (enabled[m][d] && grant[m]);
       end
     end
   end
 
+  // A step at the clock enables in cycle t was accepted by S1 in t - 2,
+  // under the fallback input of t - 3.
   sum_t [NumDomains-1:0][WindowLength-2:0] step_history;
 
   bdt_formal_window u_step_window (
@@ -303,6 +449,8 @@ module bdt_formal_harness
     .rst_ni       (rst_n),
     .domain_cfg_i (domain_cfg),
     .step_i       (step),
+    .charged_i    (charged),
+    .fallback_i   (fallback_s2_q),
     .window_o     (window),
     .history_o    (step_history),
     .step_ok_o    (step_ok),
@@ -314,6 +462,7 @@ module bdt_formal_harness
   sum_t [NumDomains-1:0] engine_window;
   logic [NumDomains-1:0] engine_step_ok;
   logic [NumDomains-1:0] engine_window_ok;
+  logic [NumDomains-1:0] engine_charged_q;
 
   sum_t [NumDomains-1:0][WindowLength-2:0] engine_history;
   sum_t [NumDomains-1:0][WindowLength-2:0] engine_history_q;
@@ -323,6 +472,8 @@ module bdt_formal_harness
     .rst_ni       (rst_n),
     .domain_cfg_i (domain_cfg),
     .step_i       (step_report),
+    .charged_i    (engine_charged),
+    .fallback_i   (fallback_s1_q),
     .window_o     (engine_window),
     .history_o    (engine_history),
     .step_ok_o    (engine_step_ok),
@@ -333,8 +484,10 @@ module bdt_formal_harness
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       engine_history_q <= '0;
+      engine_charged_q <= '0;
     end else begin
       engine_history_q <= engine_history;
+      engine_charged_q <= engine_charged;
     end
   end
 
@@ -386,10 +539,39 @@ module bdt_formal_harness
   // ==========================================================================
 
   logic [NumModules-1:0][3:0] edges_ok;
+  logic [6:0]                 sequence_ok;
   logic [NumModules-1:0][1:0] available_ok;
-  logic [NumModules-1:0][4:0] requests_ok;
+  logic [NumModules-1:0][7:0] requests_ok;
   logic [NumModules-1:0][1:0] latency_ok;
   logic [NumDomains-1:0]      step_match;
+  logic [MaxSubEntries-1:0]   wired;
+
+  // Sub-clock edges of the progressive module against its grants
+  always_comb begin
+    logic                     grant_up;
+    logic                     grant_down;
+    logic [MaxSubEntries-1:0] edge_ok;
+    grant_up   = grant[ProgModule] && grant_on[ProgModule];
+    grant_down = grant[ProgModule] && !grant_on[ProgModule];
+    for (int unsigned k = 0; k < MaxSubEntries; k++) begin
+      wired[k]   = k < int'(count);
+      edge_ok[k] = (!sub_rise[k] || (grant_q[ProgModule] && grant_on_q[ProgModule]
+                                     && position_before_q == PositionWidth'(k)))
+                && (!sub_fall[k] || (grant_q[ProgModule] && !grant_on_q[ProgModule]
+                                     && position_before_q == PositionWidth'(k + 1)));
+    end
+    sequence_ok[0] = sub_clk_en[0] == sub_expected;
+    sequence_ok[1] = !PROGRESSIVE || position_q <= PositionWidth'(count);
+    sequence_ok[2] = !PROGRESSIVE || !grant_up || position_q < PositionWidth'(count);
+    sequence_ok[3] = !PROGRESSIVE || !grant_down || position_q != '0;
+    sequence_ok[4] = !PROGRESSIVE || clk_en[ProgModule] == sub_clk_en[0][0];
+    sequence_ok[5] = !PROGRESSIVE || &edge_ok;
+    sequence_ok[6] = !PROGRESSIVE
+                  || (!(grant_q[ProgModule] && grant_on_q[ProgModule])
+                      || sub_rise[position_before_q[2:0]])
+                  && (!(grant_q[ProgModule] && !grant_on_q[ProgModule])
+                      || sub_fall[3'(position_before_q - 1'b1)]);
+  end
 
   always_comb begin
     for (int unsigned m = 0; m < NumModules; m++) begin
@@ -398,7 +580,8 @@ module bdt_formal_harness
       edges_ok[m][2] = !(grant_q[m] && grant_on_q[m]) || rise[m];
       edges_ok[m][3] = !(grant_q[m] && !grant_on_q[m]) || fall[m];
 
-      available_ok[m][0] = !available[m] || clk_en[m];
+      available_ok[m][0] = !available[m]
+                        || (clk_en[m] && (!Progressive[m] || (sub_clk_en[0] & wired) == wired));
       available_ok[m][1] = !available[m] || rise_age_q[m] >= RiseWidth'(settle_time[m]);
 
       requests_ok[m][0] = !grant[m] || in_flight[m];
@@ -406,9 +589,17 @@ module bdt_formal_harness
       requests_ok[m][2] = !grant[m] || (open[m] && open_on[m] == grant_on[m])
                        || (grant_on[m] && bypass_q[m]);
       requests_ok[m][3] = !(req_q[m].valid && req_q[m].dir == DirOn)
-                       || (grant_q[m] && grant_on_q[m]) || (req[m].valid && req[m].dir == DirOn);
+                       || (grant_q[m] && grant_on_q[m]) || (req[m].valid && req[m].dir == DirOn)
+                       || (Progressive[m] && park_q[m]);
       requests_ok[m][4] = !(req_q[m].valid && req_q[m].dir == DirOff) || grant_q[m]
                        || (req[m].valid && req[m].dir == DirOff) || wake_q[m];
+      requests_ok[m][5] = !grant[m] || (req_q[m].valid && req_q[m].dir == dir_e'(grant_on[m]))
+                       || (grant_on[m] && bypass_q[m]);
+      requests_ok[m][6] = !(in_flight[m] && in_flight_q[m]);
+      requests_ok[m][7] = !Progressive[m]
+                       || (!(req[m].valid && req[m].dir == DirOn)
+                           || position_q < PositionWidth'(count))
+                       && (!(req[m].valid && req[m].dir == DirOff) || position_q != '0);
 
       latency_ok[m][0] = !((new_req[m] || open[m]) && !grant[m]
                            && wait_cycles[m] >= WaitWidth'(LatencyBound));
@@ -437,10 +628,15 @@ module bdt_formal_harness
           for (int unsigned i = 1; i < WindowLength - 1; i++) begin
             assert (engine_history[d][i] == engine_history_q[d][i-1]);
           end
+          assert (charged[d] == engine_charged_q[d]);
         end
         if (PROPERTY == PropStep) assert (step_match[d]);
         if (ASSUME_STEP) assume (step_match[d]);
         if (ASSUME_ENGINE) assume (engine_step_ok[d] && engine_window_ok[d]);
+      end
+      for (int unsigned i = 0; i < 7; i++) begin
+        if (PROPERTY == PropEdges) assert (sequence_ok[i]);
+        if (ASSUME_EDGES) assume (sequence_ok[i]);
       end
       for (int unsigned m = 0; m < NumModules; m++) begin
         for (int unsigned i = 0; i < 4; i++) begin
@@ -451,7 +647,7 @@ module bdt_formal_harness
           if (PROPERTY == PropAvailable) assert (available_ok[m][i]);
           if (PROPERTY == PropLatency) assert (latency_ok[m][i]);
         end
-        for (int unsigned i = 0; i < 5; i++) begin
+        for (int unsigned i = 0; i < 8; i++) begin
           if (PROPERTY == PropRequests) assert (requests_ok[m][i]);
         end
       end
@@ -504,6 +700,30 @@ module bdt_formal_harness
     else         granted_q <= granted_q | grant;
   end
 
+  // Direction of the progressive module's last grant, for the reversals
+  logic last_up_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n)                 last_up_q <= 1'b0;
+    else if (grant[ProgModule]) last_up_q <= grant_on[ProgModule];
+  end
+
+  logic reversed_up;
+  logic reversed_down;
+  logic fallback_step;
+
+  assign reversed_up   = grant[ProgModule] && !grant_on[ProgModule] && last_up_q;
+  assign reversed_down = grant[ProgModule] && grant_on[ProgModule] && !last_up_q
+                      && position_q != '0;
+  // A step charged under a fallback set tighter than the normal one
+  always_comb begin
+    fallback_step = 1'b0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      fallback_step |= charged[d] && fallback_s2_q[d] && step[d] != '0
+                    && domain_cfg[d].fallback.up < domain_cfg[d].normal.up;
+    end
+  end
+
   always @(posedge clk_i) begin
     if (rst_n && COVER) begin
       if (!LatencyClass) begin
@@ -514,6 +734,12 @@ module bdt_formal_harness
         cover ((in_flight & frozen & ~grant) != '0);
         cover ((available & settled_late) != '0);
         cover (off_withdrawn != '0);
+        if (PROGRESSIVE) begin
+          cover (available[ProgModule]);
+          cover (reversed_up);
+          cover (reversed_down);
+        end
+        cover (fallback_step);
       end else begin
         cover (&granted_q);
         cover ((grant & grant_on & at_all_up_budgets & wide) != '0);

@@ -4,6 +4,7 @@
 
 module bdt_formal_sim;
   import bdt_pkg::*;
+  import bdt_formal_pkg::*;
 
   localparam int unsigned NumModules    = FormalModules;
   localparam int unsigned NumDomains    = FormalDomains;
@@ -28,6 +29,7 @@ module bdt_formal_sim;
   logic        [NumModules-1:0] idle;
   logic        [NumModules-1:0] hint;
   logic        [NumDomains-1:0] freeze;
+  logic        [NumDomains-1:0] fallback;
   logic                         latency_class;
 
   initial clk = 1'b0;
@@ -48,7 +50,9 @@ module bdt_formal_sim;
   sum_t     [NumDomains-1:0]         step_report;
   logic                              s2_busy;
 
-  bdt_formal_dut u_dut (
+  bdt_formal_dut #(
+    .PROGRESSIVE_MAP (formal_progressive_map(1'b1))
+  ) u_dut (
     .clk_i             (clk),
     .rst_ni            (rst_n),
     .domain_cfg_i      (domain_cfg),
@@ -58,6 +62,8 @@ module bdt_formal_sim;
     .idle_i            (idle),
     .hint_i            (hint),
     .freeze_i          (freeze),
+    .fallback_i        (fallback),
+    .sub_count_i       (sub_count_t'(FormalProgCount)),
     .req_o             (req),
     .grant_o           (grant),
     .grant_on_o        (grant_on),
@@ -165,6 +171,7 @@ module bdt_formal_sim;
   int unsigned           idle_rate;
   int unsigned           hint_rate;
   int unsigned           freeze_rate;
+  int unsigned           fallback_rate;
   logic [NumModules-1:0] requested;
 
   task automatic drive_cycle();
@@ -173,7 +180,11 @@ module bdt_formal_sim;
       idle[m]   = ($urandom % 16) < idle_rate;
       hint[m]   = ($urandom % 16) < hint_rate;
     end
-    for (int unsigned d = 0; d < NumDomains; d++) freeze[d] = ($urandom % 16) < freeze_rate;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      freeze[d] = ($urandom % 16) < freeze_rate;
+      // Fallback is held for runs of cycles, as the droop loop holds it.
+      if (($urandom % 16) == 0) fallback[d] = ($urandom % 16) < fallback_rate;
+    end
 
     // The latency class: no freeze, one request per module, never withdrawn.
     // An ON request seen in the cycle of its own bypass grant does not count.
@@ -186,7 +197,8 @@ module bdt_formal_sim;
           hint[m]   = 1'b0;
         end
       end
-      freeze = '0;
+      freeze   = '0;
+      fallback = '0;
     end
   endtask
 
@@ -197,15 +209,23 @@ module bdt_formal_sim;
   int unsigned on_grants;
   int unsigned off_grants;
   int unsigned class_requests;
+  int unsigned walks;
+  int unsigned fallback_grants;
   int unsigned cycles;
+  logic        walked_q;
 
   always @(posedge clk) begin
-    cycles <= cycles + 1;
+    cycles   <= cycles + 1;
+    walked_q <= available[FormalProgModule];
     if (rst_n) begin
       for (int unsigned m = 0; m < NumModules; m++) begin
         if (grant[m] && grant_on[m])  on_grants  <= on_grants + 1;
         if (grant[m] && !grant_on[m]) off_grants <= off_grants + 1;
       end
+      if (available[FormalProgModule] && !walked_q) begin
+        walks <= walks + 1;
+      end
+      if (grant != '0 && fallback != '0) fallback_grants <= fallback_grants + 1;
     end
     if (cycles > WatchdogLimit) begin
       $display("TEST FAILED: watchdog");
@@ -232,10 +252,12 @@ module bdt_formal_sim;
       idle_rate     = pick(0, 8);
       hint_rate     = pick(0, 3);
       freeze_rate   = latency_class ? 0 : pick(0, 2);
+      fallback_rate = latency_class ? 0 : pick(0, 8);
       demand        = '0;
       idle          = '0;
       hint          = '0;
       freeze        = '0;
+      fallback      = '0;
       #0;
       if (!cfg_valid) begin
         $display("TEST FAILED: drawn configuration breaks the commit rules");
@@ -252,7 +274,10 @@ module bdt_formal_sim;
 
     $display("formal_sim: %0d ON grants, %0d OFF grants, %0d requests in the latency class",
              on_grants, off_grants, class_requests);
-    if (on_grants == 0 || off_grants == 0 || class_requests == 0) begin
+    $display("formal_sim: %0d progressive walks to ON, %0d grant cycles with a domain on fallback",
+             walks, fallback_grants);
+    if (on_grants == 0 || off_grants == 0 || class_requests == 0 || walks == 0
+        || fallback_grants == 0) begin
       $display("TEST FAILED: no traffic through the checker");
       $fatal(1);
     end
@@ -307,11 +332,14 @@ module bdt_formal_sim;
     on_grants       = 0;
     off_grants      = 0;
     class_requests  = 0;
+    walks           = 0;
+    fallback_grants = 0;
     rst_n           = 1'b0;
     demand          = '0;
     idle            = '0;
     hint            = '0;
     freeze          = '0;
+    fallback        = '0;
     latency_class   = 1'b0;
     domain_cfg      = '0;
     module_cfg      = '0;
@@ -345,7 +373,9 @@ bind bdt_formal_sim bdt_formal_checker u_checker (
   .latency_class_i (latency_class),
   .demand_i        (demand),
   .hint_i          (hint),
+  .idle_i          (idle),
   .freeze_i        (freeze),
+  .fallback_i      (fallback),
   .req_i           (req),
   .grant_i         (grant),
   .grant_on_i      (grant_on),
