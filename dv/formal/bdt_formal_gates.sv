@@ -181,6 +181,7 @@ module bdt_formal_gates
         assert (!(state[m] inside {GateOn, GateParking}) || !full[m]
                 || rise_age_q[m] >= RiseWidth'(settle_time[m]));
         assert (state[m] != GateOn || full[m]);
+        assert (state[m] == GateWaking || settle_left[m] == '0);
       end
 
       // Invariants of the progressive module: the sub-clocks are the
