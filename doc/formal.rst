@@ -5,28 +5,44 @@ ballet-DIDT di/dt governor: formal verification
 1. Design
 =========
 
-The proofs check the admission engine (``bdt_admission``) and the
-availability interface (``bdt_avail``) at the formal size of the interface
-specification: 11 modules, 4 domains of at most 6 entries and
-``FormalFloorplan``. The full harness wires both units by their ports as at
-the top level. The request register of the availability interface feeds
-the engine, the engine's grants, grant directions and in-flight set feed the
-gating state machines, and the registered OFF state of each module returns
-to the engine. The activity monitors are replaced by free demand, idle and
-hint inputs, and the progressive map has a single row with a sub-entry
-count of 0, so no sub-clock is in use.
+The proofs check the admission engine (``bdt_admission``), the availability
+interface (``bdt_avail``) and the progressive sequencer (``bdt_prog_seq``)
+at the formal size of the interface specification: 11 modules, 4 domains of
+at most 6 entries and ``FormalFloorplan``. The full harness wires the units
+by their ports as at the top level. The request register of the
+availability interface feeds the engine, the engine's grants, grant
+directions and in-flight set feed the gating state machines and the
+sequencer, and the registered OFF state of each module returns to the
+engine. The activity monitors and the droop loops are replaced by free
+inputs.
+
+The progressive map of the formal harnesses has one used row: module 7,
+which is shared by domains 2 and 3, walks through three sub-entries. The
+row and its count are defined once, in ``bdt_formal_pkg.sv``. Every other
+module gates as a single entry. The latency tasks use no progressive row,
+because the latency class of Section 7.12 of the interface specification
+is stated for single requests.
 
 The active configuration is a free constant: the solver picks every weight,
 budget, enable, queue order, the aging threshold and every module settle
 field once, within the commit rules, and holds them for the whole trace.
+The reset values of the scan-order copies in each queue
+(``RESET_DOMAIN_CFG``) are those of the directed case in task
+``latency_case`` and, in every other task, identity orders with every entry
+enabled. A free configuration that differs from them makes the first cycle
+after reset a changed-order cycle, as a commit does at the top level, so
+both the first scan under the reset configuration and the first scan after
+a change are part of the proofs.
+
 Every property is written twice, as immediate assertions for SymbiYosys and
 as concurrent assertions in a checker that is bound into a random
 simulation bench.
 
 Some proofs run on a smaller top in which one unit drives free inputs in
 place of the other. Free inputs allow every sequence the removed unit can
-drive, so a property proved there holds in the full harness too. The
-harness tops are listed below.
+drive, so a property proved there holds in the full harness too. Where such
+a top assumes a rule of the removed unit, the rule is proved in the full
+harness by the task named in Section 4. The harness tops are listed below.
 
 .. list-table:: Harness tops
    :header-rows: 1
@@ -34,16 +50,16 @@ harness tops are listed below.
    * - Top
      - Contents
    * - ``bdt_formal_harness``
-     - Both units wired as at the top level, properties P1 to P6, covers
+     - The units wired as at the top level, properties P1 to P6, covers
    * - ``bdt_formal_engine``
-     - The engine alone on free requests, OFF states, hints and freezes, with
-       the lemmas of the budget proof
+     - The engine alone on free requests, OFF states, hints, freezes and
+       fallbacks, with the lemmas of the budget proof
    * - ``bdt_formal_queue``
      - One domain queue with every input and register free, for the sum
        trees of the scan and the step
    * - ``bdt_formal_gates``
-     - The availability interface alone on free grants, directions and
-       in-flight bits
+     - The availability interface and the sequencer alone on free grants,
+       directions and in-flight bits
    * - ``bdt_formal_b2``
      - Review case B2 with its own floorplan
 
@@ -54,8 +70,10 @@ The files below are all in ``dv/formal``.
 
    * - File
      - Contents
+   * - ``bdt_formal_pkg.sv``
+     - Progressive row of the formal harnesses
    * - ``bdt_formal_dut.sv``
-     - The two units wired as at the top level
+     - The units wired as at the top level
    * - ``bdt_formal_harness.sv``
      - Full harness
    * - ``bdt_formal_engine.sv``
@@ -67,7 +85,7 @@ The files below are all in ``dv/formal``.
    * - ``bdt_formal_b2.sv``
      - Review case B2
    * - ``bdt_formal_window.sv``
-     - Step history and budget checks of a set of domains
+     - Step history and charged budget checks of a set of domains
    * - ``bdt_formal_membership.sv``
      - Enabled domains and weights of each module
    * - ``bdt_formal_cfg_check.sv``
@@ -82,8 +100,10 @@ The files below are all in ``dv/formal``.
      - Proof tasks
    * - ``run_formal.py``
      - Runs the tasks and writes ``build/formal/results.txt``
+   * - ``ci.list``
+     - The tasks of the CI set and the reason each other task is left out
    * - ``known_failures.list``
-     - Tasks that are known to fail, with the reason
+     - Undecided tasks, with the best bound reached and the reason
 
 2. Environment
 ==============
@@ -91,8 +111,10 @@ The files below are all in ``dv/formal``.
 Every input of a harness top is free in each cycle. The configuration
 inputs are assumed equal to their value of the previous cycle, which makes
 them free constants. The same free hint drives the hint input of the
-availability interface and the bypass hint of the engine. Fallback and the
-commit hold are tied low throughout, so only the normal budgets are in use.
+availability interface and the bypass hint of the engine. Freeze and
+fallback are free per domain and per cycle in the safety runs, which covers
+every sequence the droop loops can drive. The commit hold is tied low
+throughout.
 
 The table gives the drive of each input of the full harness in the two
 classes of runs.
@@ -112,7 +134,10 @@ classes of runs.
    * - Freeze per domain
      - Free
      - Low
-   * - Fallback, commit hold
+   * - Fallback per domain
+     - Free
+     - Low
+   * - Commit hold
      - Low
      - Low
    * - Domain configuration
@@ -124,6 +149,12 @@ classes of runs.
    * - Module settle fields
      - Free constants
      - Free constants
+   * - Progressive row
+     - Module 7, 3 sub-entries
+     - None
+   * - Sub-entry count input
+     - Unused, the count is the build-time 3
+     - Unused
 
 The commit rules are assumed as follows. Every entry that holds a module has
 a weight at most every normal and every fallback budget of its domain, every
@@ -131,6 +162,13 @@ module has at least one enabled entry, and positions 0 to 5 of every queue
 order are a permutation of 0 to 5. Positions 6 to 11 of the order, entries 6
 to 11 and the weights of empty slots are left free, because the engine must
 not read them.
+
+The harness is ready for a programmable sub-entry count. With parameter
+``FREE_SUB_COUNT`` set, the count becomes a free input from 2 to 8 in every
+cycle, and the harness takes a new count only while its position of the
+progressive module is 0. ``bdt_formal_dut`` carries the count to a port of
+its own (``sub_count_i``), which is left open until the availability
+interface has the input. No task sets ``FREE_SUB_COUNT`` yet.
 
 In the latency runs a module requests at most once and never withdraws its
 request, which is the class of Section 7.12 of the interface specification.
@@ -148,10 +186,15 @@ the proof. Task ``aging_limit`` looks for a wait of 48 cycles at *T* = 40.
 3. Properties
 =============
 
-Steps are recomputed in the harness from the clock enables: a rising
-``clk_en_o`` adds the module's active weight to each of its enabled domains
-and a falling one subtracts it. The history starts empty after every reset.
-The table lists the properties.
+Steps are recomputed in the harness from the clock enables. A step of a
+module is a rising or falling ``clk_en_o``, or for the progressive module a
+rising or falling sub-clock enable, and it adds or subtracts the module's
+active weight in each of its enabled domains. A domain is charged in a cycle
+in which any module with an enabled entry in it steps. The step seen at the
+clock enables in cycle *t* was accepted by S1 in *t* - 2 under the fallback
+input of *t* - 3, and it is charged against that budget set (Sections 7.10
+and 7.1 of the interface specification). The history starts empty after
+every reset. The table lists the properties.
 
 .. list-table:: Properties
    :header-rows: 1
@@ -159,22 +202,31 @@ The table lists the properties.
    * - ID
      - Property
    * - P1
-     - No domain's step exceeds ``up`` or falls below ``-down``, and no sum of
-       8 consecutive steps exceeds ``window_up`` or falls below
-       ``-window_down``
+     - In every charged cycle, the domain's step lies within ``up`` and
+       ``-down``, and every sum of the last 1 to 8 steps lies within
+       ``window_up`` and ``-window_down``, of the budget set charged
    * - P2
-     - ``clk_en_o`` rises only in the cycle after an ON grant and falls only
-       in the cycle after an OFF grant, an ON grant is followed by a rise and
-       an OFF grant by a fall, and every sub-clock enable stays low
+     - A step rises only in the cycle after an ON grant and falls only in
+       the cycle after an OFF grant, and every grant is followed by a step
+       in its direction. For the progressive module, sub-clock *k* rises
+       only after an ON grant at position *k* and falls only after an OFF
+       grant at position *k* + 1, the sub-clocks are the position as a
+       thermometer, an ON grant comes only below the count and an OFF grant
+       only above 0, and ``clk_en_o`` follows sub-clock 0. Every other
+       sub-clock enable stays low
    * - P3
-     - ``available_o`` is high only while ``clk_en_o`` is high and at least
-       the settle time (0 counts as 1) after ``clk_en_o`` rose
+     - ``available_o`` is high only while ``clk_en_o`` and, for the
+       progressive module, every wired sub-clock enable are high, and at
+       least the settle time (0 counts as 1) after the last of them rose
    * - P4
      - A grant goes only to an in-flight module, an in-flight module with no
-       frozen domain is granted, every grant matches an open request of its
-       direction or a bypass acceptance, an ON request stays registered until
-       its grant, and an OFF request leaves the register only on its grant
-       or on a wake
+       frozen domain is granted, no module is in flight two cycles running,
+       every grant matches an open request of its direction or a bypass
+       acceptance and the request register of the cycle before, an ON
+       request stays registered until its grant (or, for the progressive
+       module, until a park reverses the walk), an OFF request leaves the
+       register only on its grant or on a wake, and a progressive step is
+       requested ON only below the count and OFF only above 0
    * - P5
      - Every request first registered in cycle *a* is granted by cycle
        *a* + 48, and no request leaves the register without its grant
@@ -182,25 +234,33 @@ The table lists the properties.
      - The engine's ``step_o`` in cycle *t* equals the step seen at the clock
        enables in cycle *t* + 1
 
+A window that ends in a cycle without a step is a suffix of the last charged
+cycle inside it, or sums to zero, so P1 bounds every window of 8 cycles.
+With fallback low it is the same property as a check of every window
+against the normal set.
+
 A request is open from the cycle it appears in the request register until
 its grant. An entry that appears, changes direction or follows a grant is a
-new request. A hinted module can be accepted by the bypass while its wake
-also forms an ON request, and that request then appears in the cycle of the
-bypass grant. The shadow closes it with that grant.
+new request, so every step of a progressive walk is a request of its own. A
+hinted module can be accepted by the bypass while its wake also forms an ON
+request, and that request then appears in the cycle of the bypass grant.
+The shadow closes it with that grant.
 
 4. Proof structure
 ==================
 
-Property-directed reachability (``abc pdr``) proves P2 and P4 directly. It
-does not converge on the other safety properties, for two reasons. The
-settle counter of P3 is an arithmetic relation between a counter in the
-harness and one in each gating state machine, which PDR learns one value at
-a time. P1 and P6 compare plain sums in the harness with the carry-save
-trees of the engine. In these runs the solvers related the two only when
-the operands lined up one to one and a single tree was checked at a time.
-One tree of the queue is proved in about 10 seconds, while in a separate
-experiment 13 trees of the same function checked together did not finish
-in 5 minutes, with ``smtbmc yices`` or with ``abc pdr``.
+Property-directed reachability (``abc pdr``) proves P2 and P4 directly. P4
+is split into three tasks by assertion, because the combined task took
+about 14 minutes. PDR does not converge on the other safety properties, for
+two reasons. The settle counter of P3 is an arithmetic relation between a
+counter in the harness and one in each gating state machine, which PDR
+learns one value at a time. P1 and P6 compare plain sums in the harness
+with the carry-save trees of the engine. In these runs the solvers related
+the two only when the operands lined up one to one and a single tree was
+checked at a time. One tree of the queue is proved in about 10 seconds,
+while in a separate experiment 13 trees of the same function checked
+together did not finish in 5 minutes, with ``smtbmc yices`` or with ``abc
+pdr``.
 
 These properties are therefore proved by k-induction (``smtbmc yices``)
 with the invariants stated as extra assertions, and the budget is split
@@ -219,16 +279,29 @@ lists the tasks and what each one assumes.
      - Full
      - P2
      - Nothing
-   * - ``requests``
+   * - ``requests_grant``
      - Full
-     - P4
+     - P4: grants only in flight, in flight granted unless frozen, no
+       module in flight two cycles running, a grant follows the request
+       register of the cycle before or a bypass
+     - Nothing
+   * - ``requests_open``
+     - Full
+     - P4: a grant matches an open request or a bypass
+     - Nothing
+   * - ``requests_kept``
+     - Full
+     - P4: requests kept until granted, progressive steps requested within
+       the walk
      - Nothing
    * - ``available``
      - Gates
      - P3, with the invariants that the settle count and the harness
-       counter add up to the settle time while waking and that ON and
-       PARKING follow a full settle time
-     - Nothing
+       counter add up to the settle time while waking with every sub-entry
+       on, that ON and PARKING with every sub-entry on follow a full settle
+       time, that the settle count is 0 outside WAKING, and that the
+       progressive module's sub-clocks, state and request agree
+     - For the progressive module, the rules of ``requests_grant``
    * - ``step``
      - Full
      - P6
@@ -247,52 +320,89 @@ lists the tasks and what each one assumes.
    * - ``budget_scan``
      - Engine
      - The upper and lower bounds of what a domain accepts in cycle *t*
-       fit ``up``, ``down`` and the windows with the exact step *h(t)* and
-       the history extrema of the engine
+       fit ``up``, ``down`` and the windows of the set in use, with the
+       exact step *h(t)* and the history extrema of the engine
      - The trees and the scan order
    * - ``budget_engine``
      - Engine
-     - Every suffix of 1 to 8 of the engine's steps is within the window
-       budgets and every step within ``up`` and ``down`` (P1 on
-       ``step_o``). Invariants: the engine's history and extrema match the
-       harness history, the step of cycle *t* lies between the bounds
-       accepted in *t* - 1 (0 when the domain is frozen), and the registered
-       fit bits imply the window check of the bypass
+     - P1 on ``step_o``: every charged step within ``up`` and ``down`` and
+       every suffix of 1 to 8 steps within the window budgets of the set S1
+       used (the fallback input of two cycles before). Invariants: the
+       engine's history and extrema match the harness history, the step of
+       cycle *t* lies between the bounds accepted in *t* - 1 (0 when the
+       domain is frozen), and the registered fit bits imply the window check
+       of the bypass
      - The trees and the scan sums
    * - ``budget``
      - Full
-     - P1 at the clock enables, with the invariant that the clock-enable
-       history is the engine's history one cycle later
-     - P6 (``step``) and P1 on ``step_o`` (``budget_engine``)
+     - P1 at the clock enables, with the invariants that the clock-enable
+       history is the engine's history one cycle later and that a domain is
+       charged at the clock enables exactly when it was charged at S2 one
+       cycle before
+     - P2 (``edges``), P6 (``step``) and P1 on ``step_o``
+       (``budget_engine``)
 
 The engine lemmas read registers and signals inside ``bdt_adm_queue``,
-``bdt_adm_window`` and ``bdt_adm_bypass`` by hierarchical name, so a change
-of those names breaks the elaboration of these tasks rather than their
-result. The scan lemma is split into one case per last accepted entry and
-one for an urgent entry, and the engine harness can assert one domain or
-one case alone (parameters ``DOMAIN`` and ``SCAN``), for the same reason as
-the trees.
+``bdt_adm_window`` and ``bdt_adm_bypass`` by hierarchical name, and the
+availability invariants read the gating state machines and the sequencer,
+so a change of those names breaks the elaboration of these tasks rather
+than their result. The scan lemma is split into one case per last accepted
+entry and one for an urgent entry, and the engine harness can assert one
+domain or one case alone (parameters ``DOMAIN`` and ``SCAN``), for the same
+reason as the trees.
 
 5. Runs and results
 ===================
 
 ``make formal`` runs every task of ``bdt_formal.sby`` through
-``run_formal.py``, two at a time, each with a time-out of 20 minutes. A
-bounded task of depth *N* checks the assertions in cycles 0 to *N* - 2,
-because the solver samples a clocked assertion one step late, so the
-latency tasks use a depth of 61 for 60 checked cycles. A task that times out
-or is undecided is a failure, never a pass. Tasks that are known to fail are
-listed with their reason in ``dv/formal/known_failures.list`` and do not
-fail the target.
+``run_formal.py``, two at a time, each with the time-out of 20 minutes set
+in the ``.sby`` file. ``make formal-ci`` runs the CI set: the tasks that
+``dv/formal/ci.list`` marks ``ci``, longest first, within a budget of 14
+minutes for the whole run. A task still running at the end of the budget is
+stopped and counts as undecided. ``FORMAL_JOBS`` sets the number of tasks
+run at once for both targets (2 by default).
 
-The table below was written by ``run_formal.py --collect`` from the last
-logged run of each task. The tasks were run one or two at a time through
-``run_formal.py`` on the design with the exact S2 step (the merge of the
-admission fix), not in one ``make formal`` run. Some rows were run before
-the last two edits of the full harness, which removed an unused cover and
-added the history invariants of ``budget``; neither touches the assertions
-of those tasks. Seconds are the solver's wall-clock time on a shared
-machine.
+A bounded task of depth *N* checks the assertions in cycles 0 to *N* - 2,
+because the solver samples a clocked assertion one step late, so the
+latency tasks use a depth of 61 for 60 checked cycles.
+
+Each task gets one of the verdicts below. Only PASS and a listed undecided
+task leave the target's exit status at 0.
+
+.. list-table:: Verdicts
+   :header-rows: 1
+
+   * - Verdict
+     - Meaning
+     - Fails the target
+   * - PASS
+     - Proved, the bound reached, or every cover reached
+     - No
+   * - UNDECIDED, known
+     - Time-out or unknown result of a task listed in
+       ``known_failures.list``, which gives the best bound reached so far
+       and the reason
+     - No
+   * - UNDECIDED, not listed
+     - Time-out or unknown result of any other task
+     - Yes
+   * - FAIL, ERROR, NOT RUN
+     - A counterexample, an unreached cover, a tool error, or a task not
+       started within the budget, listed or not
+     - Yes
+
+Every run ends with the listed undecided tasks, each with its best bound
+and reason, whether it was run or not, so an undecided task is never shown
+as a pass. The CI run also names every decided task it leaves to the full
+run, with the reason from ``ci.list``. ``run_formal.py`` stops with an
+error when a task of the ``.sby`` file is missing from ``ci.list`` or a
+listed task does not exist.
+
+The CI set holds every property task that decides within the budget: the
+trees, ``budget_order``, ``budget``, ``edges``, the three ``requests``
+tasks, ``available``, ``step`` and ``latency_case``. The cover tasks and the
+three B2 tasks that decide take 1 to 10 minutes each and run only in the
+full run, and the five undecided tasks are reported from the list.
 
 .. Generated by run_formal.py from a run of last logged run of each task.
 

@@ -22,7 +22,9 @@ budget_engine   engine    kind_short
 budget          budget    kind_two
 edges           edges     pdr
 available       gates     kind_short
-requests        requests  pdr
+requests_grant  requests  pdr
+requests_open   requests  pdr
+requests_kept   requests  pdr
 step            step      kind_short
 latency         p5        long
 latency_case    p5        long
@@ -80,7 +82,9 @@ budget_engine: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_forma
 budget:        read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=1 -G ASSUME_EDGES=1 -G ASSUME_STEP=1 -G ASSUME_ENGINE=1
 edges:         read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=2
 gates:         read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_gates
-requests:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=4
+requests_grant: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=4 -G REQUESTS=99
+requests_open:  read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=4 -G REQUESTS=4
+requests_kept:  read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=4 -G REQUESTS=152
 step:          read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=6 -G ASSUME_EDGES=1
 latency:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=5 -G PROGRESSIVE=0 -G AGING_MAX=39
 latency_case:  read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=5 -G PROGRESSIVE=0 -G AGING_MAX=39 -G SHARED_CASE=1

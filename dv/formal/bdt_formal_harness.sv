@@ -14,6 +14,7 @@ module bdt_formal_harness
   parameter bit          ASSUME_EDGES   = 1'b0,
   parameter bit          ASSUME_STEP    = 1'b0,
   parameter bit          ASSUME_ENGINE  = 1'b0,
+  parameter logic [7:0]  REQUESTS       = 8'hff,
   parameter int unsigned AGING_MIN      = 0,
   parameter int unsigned AGING_MAX      = 255
 ) (
@@ -648,7 +649,7 @@ module bdt_formal_harness
           if (PROPERTY == PropLatency) assert (latency_ok[m][i]);
         end
         for (int unsigned i = 0; i < 8; i++) begin
-          if (PROPERTY == PropRequests) assert (requests_ok[m][i]);
+          if (PROPERTY == PropRequests && REQUESTS[i]) assert (requests_ok[m][i]);
         end
       end
     end
