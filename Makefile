@@ -80,14 +80,16 @@ test:
 
 # Every SymbiYosys task, two at a time with a 20-minute time-out each. The
 # table goes to build/formal/results.txt. The CI set of dv/formal/ci.list
-# runs within 14 minutes and writes build/formal/results_ci.txt.
-FORMAL_JOBS ?= 2
+# must finish within FORMAL_BUDGET seconds, which needs four jobs, and
+# writes build/formal/results_ci.txt.
+FORMAL_JOBS   ?= 2
+FORMAL_BUDGET ?= 840
 
 formal:
 	python3 dv/formal/run_formal.py -j $(FORMAL_JOBS)
 
 formal-ci:
-	python3 dv/formal/run_formal.py --ci -j $(FORMAL_JOBS)
+	python3 dv/formal/run_formal.py --ci -j $(FORMAL_JOBS) --budget $(FORMAL_BUDGET)
 
 # ============================================================================
 # Synthesis

@@ -615,10 +615,12 @@ Every cover of the two cover tasks is reached, at the step listed below.
 6. Cases
 ========
 
-No task of this run produced a counterexample of the design, so no new
+No task of this round produced a counterexample of the design, so no new
 directed test was added. The induction failures met while the proofs were
 built were all missing invariants of the harness, and each was closed by
-an invariant that the same task now proves.
+an invariant that the same task now proves. The one met this round was the
+settle count of a progressive module in OFF, which the design keeps at 0
+but the induction did not know.
 
 The case of a shared module refused by its two domains in alternate cycles
 (design review, V1) is fixed by the exact same-cycle S2 step of Section 7.6
@@ -697,8 +699,9 @@ is proved for the identity order only.
 
 The checker ``bdt_formal_checker`` holds P1 to P6 as concurrent assertions
 on the same wiring and the same auxiliary models (membership, commit rules
-and request shadow). The bench ``bdt_formal_sim`` binds it and runs the
-tests below under ``make test``.
+and request shadow), with the progressive row of the formal harnesses and
+the charged budget sets of P1. The bench ``bdt_formal_sim`` binds it and
+runs the tests below under ``make test``.
 
 .. list-table:: Simulation tests of the checker
    :header-rows: 1
@@ -708,47 +711,99 @@ tests below under ``make test``.
    * - ``props``
      - 60 episodes of 400 cycles, each with a new random configuration within
        the commit rules (one weight in four at its cap) and random demand,
-       idle, hint and freeze rates. Odd episodes are in the latency class,
-       with an aging threshold from 0 to 39.
+       idle, hint, freeze and fallback rates. Fallback is redrawn per domain
+       in one cycle in 16 on average, so it is held for runs of cycles. Odd
+       episodes are in the latency class, with an aging threshold from 0 to
+       39 and no freeze or fallback.
    * - ``shared_case``
      - The alternate-acceptance case of the design review (V1): module 6
        shared by domains 0 and 1 at weight 2 against a window budget of 3,
        module 0 first
 
 All six tests of the bench pass (``python3 dv/run_tests.py --bench
-formal_sim``, seeds 1 to 5 of ``props`` and ``shared_case``). Each seed of
-``props`` passes between 3,737 and 4,414 ON grants, between 3,354 and 4,015
-OFF grants and between 328 and 330 requests in the latency class through
-the checker. Seeds 4 and 5, which failed on the alternate-acceptance case
-before the exact S2 step, now pass.
+formal_sim``, seeds 1 to 5 of ``props`` and ``shared_case``). The table
+gives the traffic that each seed of ``props`` passes through the checker.
+
+.. list-table:: Traffic of the props test
+   :header-rows: 1
+
+   * - Seed
+     - ON grants
+     - OFF grants
+     - Latency-class requests
+     - Progressive walks to ON
+     - Grant cycles with a domain on fallback
+   * - 1
+     - 3,742
+     - 3,312
+     - 330
+     - 577
+     - 2,970
+   * - 2
+     - 3,710
+     - 3,344
+     - 330
+     - 589
+     - 3,801
+   * - 3
+     - 3,731
+     - 3,340
+     - 326
+     - 582
+     - 2,787
+   * - 4
+     - 3,939
+     - 3,505
+     - 329
+     - 617
+     - 3,616
+   * - 5
+     - 4,000
+     - 3,583
+     - 324
+     - 550
+     - 3,761
+
+In the latency-class episodes the progressive module walks through its
+three steps after its one demand, and the checker holds each step to the
+48-cycle bound. This is simulation only; no formal task covers latency with
+a progressive row.
+
+As a check of the checker, a copy that charged each step against the
+fallback input of one cycle before, instead of three, failed all five seeds
+of ``props`` on the window assertion. The copy was not kept.
 
 9. Not proved
 =============
 
 The following is not proved, or is proved only in part.
 
-* P1 is reduced to the scan sums of ``budget_scan``, which are undecided.
-  Every other link is proved: the sum trees, the scan order, the step match
-  P6 and the step from the engine to the clock enables (``budget``).
-  ``budget_scan`` did not finish in about 6 minutes for four domains, nor
-  for one domain, nor for one domain and one scan case in 2 minutes, and was
-  stopped each time; the task in the table is the four-domain form. The
-  budgets of ``step_o`` are therefore proved only under that lemma, and in
+* P1 is reduced to the scan sums of ``budget_scan``, which are undecided,
+  and to ``budget_engine``, which is undecided in its induction step. Every
+  other link is proved: the sum trees, the scan order, the step match P6,
+  the edges P2 and the step from the engine to the clock enables
+  (``budget``), all with free fallback and the progressive row. The
+  budgets are therefore proved only under those two lemmas, and in
   simulation in every episode of ``formal_sim`` / ``props``.
 * P5 is undecided over the class of Section 7.12: no counterexample to
   depth 50, and frame 51, the first in which a wait of 48 cycles is
   possible, does not finish in 20 minutes. The directed case
-  ``latency_case`` and B2 in the identity order hold to depth 61.
-* B2 with every order, the level and the aging threshold free was not run.
-* Fallback, the commit hold and the commit swap are tied off, so fallback
-  budgets, the swap and the hold are not exercised. The progressive
-  sequencer, the droop loop and the activity monitors are not part of the
-  harness.
+  ``latency_case`` and B2 in the identity order hold to depth 61. The
+  latency tasks have no progressive row, no freeze and no fallback.
+* B2 with every order, the level and the aging threshold free is undecided.
+* The commit hold and the commit swap are tied off. Freeze and fallback are
+  free inputs, not the droop loop itself, and the activity monitors are
+  replaced by free demand, idle and hint.
+* The progressive row has a build-time count of 3 on one module. A
+  programmable count is prepared in the harness (``FREE_SUB_COUNT``) but
+  not run, because the availability interface does not take a count yet.
 * The units are read with ``SYNTHESIS`` defined, so their own concurrent
   assertions are not part of the proofs.
 * The latency class holds each module to one request. A module woken by the
   bypass may then request OFF, but a module that is already ON at reset
   cannot occur, so OFF requests appear only after a bypass wake.
 * The engine lemmas name signals inside ``bdt_adm_queue``,
-  ``bdt_adm_window`` and ``bdt_adm_bypass``; they hold for the design as
-  merged here and must be revisited when those units change.
+  ``bdt_adm_window`` and ``bdt_adm_bypass``, and the availability
+  invariants name signals inside ``bdt_gate_fsm`` and ``bdt_avail``. They
+  hold for the design as merged here and must be revisited when those
+  units change.
