@@ -284,7 +284,7 @@ module bdt_formal_engine
     end
 
     // ------------------------------------------------------------------------
-    // History extrema
+    // History extrema and suffix sums
     // ------------------------------------------------------------------------
 
     // history[d][0] is the step of the previous cycle. Prefix k of the older
@@ -292,6 +292,7 @@ module bdt_formal_engine
     sum_t [Older:0]        older_prefix;
     sum_t [Older-1:0]      older_max;
     sum_t [Older-1:0]      older_min;
+    sum_t [WindowLength:1] suffix;
 
     always_comb begin
       older_prefix[0] = '0;
@@ -306,7 +307,23 @@ module bdt_formal_engine
           if (older_prefix[j] < older_min[k]) older_min[k] = older_prefix[j];
         end
       end
+      suffix[1] = step[d];
+      for (int unsigned j = 2; j <= WindowLength; j++) begin
+        suffix[j] = suffix[j-1] + history[d][j-2];
+      end
     end
+
+    // Every suffix of every cycle ends in a charged cycle or sums to zero,
+    // so it lies within the looser of the two window budgets.
+    sum_t loose_up;
+    sum_t loose_down;
+
+    assign loose_up   = (domain_cfg[d].normal.window_up > domain_cfg[d].fallback.window_up)
+                      ? sum_t'(domain_cfg[d].normal.window_up)
+                      : sum_t'(domain_cfg[d].fallback.window_up);
+    assign loose_down = (domain_cfg[d].normal.window_down > domain_cfg[d].fallback.window_down)
+                      ? sum_t'(domain_cfg[d].normal.window_down)
+                      : sum_t'(domain_cfg[d].fallback.window_down);
 
     // ------------------------------------------------------------------------
     // Registered bounds and fit checks
@@ -418,6 +435,9 @@ module bdt_formal_engine
         if (LEMMA == LemmaBudget && (d == DOMAIN || DOMAIN == NumDomains)) begin
           assert (step_ok[d]);
           assert (window_ok[d]);
+          for (int unsigned j = 1; j <= WindowLength; j++) begin
+            assert (suffix[j] <= loose_up && suffix[j] >= -loose_down);
+          end
           for (int unsigned k = 0; k < Older; k++) begin
             assert (engine_history[k] == history[d][k]);
             assert (engine_max[k] == older_max[k]);
