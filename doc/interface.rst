@@ -1076,7 +1076,7 @@ with *P* of 0, or whose module lies outside the build, is unused: it names no
 progressive module and its sub-clock enables are tied low. Elaboration fails
 when *P* is above 8, when ``NUM_PROGRESSIVE`` is above 8, or when a module
 appears in two used rows. The default map is given in Section 2.1. The
-formal build has no used row.
+formal build has one used row, module 7 with three sub-entries.
 
 The number of steps of a module is the sub-entry count of its row in the
 active configuration (``config_t.sub_count``), which the configuration unit

@@ -59,10 +59,12 @@ module bdt_formal_gates
   logic     [NumModules-1:0]         available;
   logic     [0:0][MaxSubEntries-1:0] sub_clk_en;
 
+  localparam progressive_map_t GatesMap = formal_progressive_map(PROGRESSIVE);
+
   bdt_avail #(
     .NUM_MODULES     (NumModules),
     .NUM_PROGRESSIVE (1),
-    .PROGRESSIVE_MAP (formal_progressive_map(PROGRESSIVE))
+    .PROGRESSIVE_MAP (GatesMap)
   ) u_avail (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
@@ -73,6 +75,7 @@ module bdt_formal_gates
     .grant_i      (grant_i),
     .grant_on_i   (grant_on_i),
     .in_flight_i  (in_flight_i),
+    .sub_count_i  (GatesMap[0].sub_count),
     .req_o        (req),
     .module_off_o (module_off),
     .clk_en_o     (clk_en),
