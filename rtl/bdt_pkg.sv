@@ -507,7 +507,10 @@ package bdt_pkg;
 
   // Whole-module weights, as in a build without the sequencer. The top level's
   // reset set takes the per-sub-entry weights when the sequencer is built.
-  localparam config_t DefaultConfig = default_config(DefaultFloorplan, 1'b0);
+  // Every argument is given, because the simulator cannot evaluate the
+  // default one in a constant.
+  localparam config_t DefaultConfig = default_config(DefaultFloorplan, 1'b0,
+                                                     DefaultProgressiveMap);
 
   /* verilator lint_on UNUSEDPARAM */
 
