@@ -846,6 +846,11 @@ module bdt_regs
   `BDT_ASSERT(DecideOnlyWhileChecking, decide |-> state_q == CommitCheck)
   `BDT_ASSERT(ShadowFieldsLegal, (shadow_q & ~DomainLegal[NUM_DOMAINS-1:0]) == '0)
 
+  // Interrupt
+  `BDT_ASSERT(IrqLevelSet, (irq_set & IrqLegal) != '0 |=> (irq_status_q & $past(irq_set & IrqLegal))
+                                                         == $past(irq_set & IrqLegal))
+  `BDT_ASSERT(IrqMatchesStatus, irq_o == |(irq_status_q & irq_enable_q))
+
   `BDT_COVER(CommitSwapped, swap)
   `BDT_COVER(CommitRejected, rejected)
   `BDT_COVER(SwapWaitsForS2, hold_o && s2_busy_i)
