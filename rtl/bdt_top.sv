@@ -157,6 +157,7 @@ module bdt_top
     .grant_i     (grant),
     .grant_on_i  (grant_on),
     .in_flight_i (in_flight),
+    .sub_count_i (sub_count),
     .req_o       (req),
     .module_off_o(module_off),
     .clk_en_o    (clk_en_o),
