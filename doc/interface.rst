@@ -1903,9 +1903,10 @@ Bits [31:24] are reserved. ``AGING``, ``MONITOR``, ``SENSOR_*`` and
 ``SUB_COUNT`` holds the sub-entry count of each row of the progressive map
 in the shadow set. Row *r* is row *r* of ``sub_clk_en_o``, and its count
 *P*\ :sub:`r` in ``PROGRESSIVE_MAP`` is the number of sub-clocks the module
-has (at most 8). A row is used when *r* is below ``NUM_PROGRESSIVE`` and
-``PROGRESSIVE_EN`` is 1. A read returns the shadow value, as for the
-``DOMAIN_SHADOW`` blocks.
+has (at most 8). A row is used when ``PROGRESSIVE_EN`` is 1, *r* is below
+``NUM_PROGRESSIVE``, *P*\ :sub:`r` is 1 or more and the row's module lies
+inside the build (below ``NUM_MODULES``), as in Section 10.1. A read returns
+the shadow value, as for the ``DOMAIN_SHADOW`` blocks.
 
 .. list-table:: ``SUB_COUNT`` fields
    :header-rows: 1
@@ -1916,7 +1917,7 @@ has (at most 8). A row is used when *r* is below ``NUM_PROGRESSIVE`` and
      - Module in ``DefaultProgressiveMap``
    * - [4 x *r* + 3 : 4 x *r*], *r* = 0 to 7
      - ``count[r]``
-     - ``RESET_CONFIG.sub_count[r]``
+     - ``RESET_CONFIG.sub_count[r]`` for a used row, 0 otherwise
      - rows 0 to 3: L2 banks 60 to 63, reset 6; row 4: vector register file 51, reset 4
 
 The field of an unused row is reserved: it reads as zero and ignores writes,
@@ -2046,7 +2047,10 @@ In the full build the rejection is visible from *c* + 19 and the new set
 acts from *c* + 20 or *c* + 21. ``BUSY`` reads 1 from *c* + 1 through the
 swap or decision cycle. A shadow write whose access phase falls in that
 interval is refused with ``pslverr_o`` and changes nothing, whatever its
-strobes. A ``CTRL`` write with ``COMMIT`` set in that interval is ignored
+strobes. In a build without the progressive sequencer ``SUB_COUNT`` is the
+register of a removed unit, so a write to it completes without error also
+while ``BUSY`` is set, and changes nothing (Section 11.6). A ``CTRL`` write
+with ``COMMIT`` set in that interval is ignored
 without error, and its ``CLEAR`` bit still acts. Reads of the shadow set
 are allowed while busy.
 
