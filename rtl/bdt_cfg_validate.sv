@@ -70,11 +70,13 @@ module bdt_cfg_validate
 
   typedef logic [MaxProgressive-1:0] row_mask_t;
 
+  // A used row has a count in the map and a module of this build.
   function automatic row_mask_t used_rows();
     row_mask_t used;
     used = '0;
     for (int unsigned r = 0; r < NUM_PROGRESSIVE && r < MaxProgressive; r++) begin
-      used[r] = PROGRESSIVE_EN;
+      used[r] = PROGRESSIVE_EN && (PROGRESSIVE_MAP[r].sub_count != '0)
+             && (int'(PROGRESSIVE_MAP[r].module_id) < NUM_MODULES);
     end
     return used;
   endfunction

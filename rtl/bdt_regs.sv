@@ -141,12 +141,16 @@ module bdt_regs
   localparam domain_cfg_array_t DomainLegal = domain_legal();
   localparam domain_cfg_array_t DomainReset = RESET_CONFIG.domain & DomainLegal;
 
-  // Only rows of the map that the build steps hold a count.
+  // Only used rows hold a count: a map row with a count and a module of
+  // this build, in a build with the sequencer.
   function automatic sub_count_array_t sub_count_legal();
     sub_count_array_t mask;
     mask = '0;
     for (int unsigned r = 0; r < NUM_PROGRESSIVE && r < MaxProgressive; r++) begin
-      if (PROGRESSIVE_EN) mask[r] = '1;
+      if (PROGRESSIVE_EN && (PROGRESSIVE_MAP[r].sub_count != '0)
+          && (int'(PROGRESSIVE_MAP[r].module_id) < NUM_MODULES)) begin
+        mask[r] = '1;
+      end
     end
     return mask;
   endfunction
@@ -203,7 +207,6 @@ module bdt_regs
   function automatic bit progressive_map_valid();
     for (int unsigned r = 0; r < MaxProgressive; r++) begin
       if (SubCountLegal[r] != '0) begin
-        if (PROGRESSIVE_MAP[r].sub_count == '0) return 1'b0;
         if (int'(PROGRESSIVE_MAP[r].sub_count) > MaxSubEntries) return 1'b0;
       end
     end
@@ -387,7 +390,8 @@ module bdt_regs
                || (page_module && module_mapped) || (page_telemetry && telemetry_mapped);
   assign read_only      = (page_low && low_read_only) || page_telemetry;
   assign page_sub_count = page_low && (int'(low_index) == WordSubCount);
-  assign shadow_refused = (page_shadow || page_sub_count) && busy;
+  // Without the sequencer SUB_COUNT is a removed register and is never refused.
+  assign shadow_refused = (page_shadow || (page_sub_count && PROGRESSIVE_EN)) && busy;
   assign error          = !mapped || (pwrite_i && (read_only || shadow_refused));
 
   logic write_ok;
@@ -523,7 +527,7 @@ module bdt_regs
   sub_count_array_t sub_active_q;
   logic             sub_write_enable;
 
-  assign sub_write_enable = low_write && page_sub_count;
+  assign sub_write_enable = low_write && page_sub_count && PROGRESSIVE_EN;
 
   always_comb begin
     sub_shadow_d = sub_shadow_q;
@@ -832,7 +836,8 @@ module bdt_regs
   // Commit
   `BDT_ASSERT(NoShadowWriteWhileBusy, shadow_write_enable != '0 |-> !busy)
   `BDT_ASSERT(NoSubCountWriteWhileBusy, sub_write_enable |-> !busy)
-  `BDT_ASSERT(RefusedWhileBusy, busy && write && (page_shadow || page_sub_count) |-> pslverr_o)
+  `BDT_ASSERT(RefusedWhileBusy,
+              busy && write && (page_shadow || (page_sub_count && PROGRESSIVE_EN)) |-> pslverr_o)
   `BDT_ASSERT(ShadowStableWhileBusy, busy |=> $stable(shadow_q))
   `BDT_ASSERT(SubCountStableWhileBusy, busy |=> $stable(sub_shadow_q))
   `BDT_ASSERT(SwapOnlyWhenQuiet, swap |-> hold_o && !s2_busy_i)
