@@ -52,13 +52,16 @@ The table lists the findings of the first review.
      - A shadow write lands in a domain that the commit has already
        validated. The swap copies an unchecked weight above its budget.
      - high
-     - Shadow writes are refused with PSLVERR and a busy bit is set from the
-       commit request to the swap or rejection (Section 11.4).
+     - Shadow writes, to the domain blocks and to ``SUB_COUNT``, are refused
+       with PSLVERR and a busy bit is set from the commit request to the swap
+       or rejection (Section 11.4).
      - top / cfg_l3_busy_refusal and top_reduced / cfg_l3_busy_refusal
        (a shadow write of every word class in every cycle from the request
        to the swap, and the set read back after it); top / cfg_reject_sub_count
-       for ``SUB_COUNT``; assertions ``NoShadowWriteWhileBusy`` and
-       ``ShadowStableWhileBusy`` in the register unit
+       for ``SUB_COUNT``; assertions ``NoShadowWriteWhileBusy``,
+       ``NoSubCountWriteWhileBusy``, ``RefusedWhileBusy``,
+       ``ShadowStableWhileBusy`` and ``SubCountStableWhileBusy`` in the
+       register unit
    * - L4
      - Heavy throttle is active and the code falls below range, pins at zero
        or fails parity. Taking the sensor out of the loop lifts the throttle
@@ -183,8 +186,9 @@ The table lists the findings of the first review.
        classes; each pending request is granted once under the new set, with
        budgets checked against the set that accepted each step); random
        commits during top / random and top / droop_random; assertions
-       ``SwapOnlyWhenQuiet`` and ``ActiveChangesOnlyInSwap`` in the register
-       unit and ``NoAcceptUnderHold`` at the top level
+       ``SwapOnlyWhenQuiet``, ``ActiveChangesOnlyInSwap`` and
+       ``SubCountChangesOnlyInSwap`` in the register unit and
+       ``NoAcceptUnderHold`` at the top level
 
 3. Cases from the second reading
 ================================
