@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, elaboration, regression, formal, synthesis, mutants
+# Makefile : lint, elaboration, regression, coverage, formal, synthesis, mutants
 # ============================================================================
 
 SHELL       := bash
@@ -19,10 +19,14 @@ PARAMS_reduced := PREEMPT_EN=0 PROGRESSIVE_EN=0 DROOP_EN=0
 # Extra arguments of the regression runner, e.g. RUN_ARGS="--bench adm"
 RUN_ARGS ?=
 
+# COVERAGE=1 builds the regression with line, branch and cover-point coverage
+# and keeps each test's data for make coverage.
+COVERAGE ?=
+
 # Yosys-abc hangs with a long TMPDIR, so every Yosys run gets /tmp.
 YOSYS := TMPDIR=/tmp yosys
 
-.PHONY: all lint elab test formal synth synth-report mutants clean
+.PHONY: all lint elab test coverage formal synth synth-report mutants clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -72,7 +76,17 @@ $(addprefix elab-,$(BUILDS)): elab-%: $(FILELIST)
 # ============================================================================
 
 test:
-	python3 dv/run_tests.py $(RUN_ARGS)
+	python3 dv/run_tests.py $(if $(COVERAGE),--coverage) $(RUN_ARGS)
+
+# ============================================================================
+# Coverage
+# ============================================================================
+
+# Merges the data of the last make test COVERAGE=1 and reports lines and
+# branches per RTL file, the exclusions, the cover points and the tests that
+# the review tables and the targets name. Fails below 90% or on a missing part.
+coverage:
+	python3 dv/coverage_report.py
 
 # ============================================================================
 # Formal

@@ -29,9 +29,9 @@ VERILATOR_ARGS = [
     "-Wno-fatal", "+incdir+rtl",
 ]
 
-# Added with --coverage: line and branch points of every block, and the points
-# of cover properties and covergroups
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+# Added with --coverage: line and branch points of the RTL, and the points of
+# cover properties and covergroups
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_][A-Za-z0-9_.-]*$")
 ERROR_PATTERN = re.compile(r"%Error|TEST FAILED|Assertion failed")
