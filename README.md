@@ -75,16 +75,36 @@ The test command is:
 make lint elab test
 ```
 
-CI runs the test command and then `make mutants`.
+CI runs the test command with `COVERAGE=1`, then `make coverage` and
+`make mutants`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both shipped builds |
 | `make elab` | Yosys `read_slang` of both builds, failing on a latch, loop, undriven or multiply driven net |
-| `make test` | every bench and test of `dv/regression.list`, closing with `N passed, N failed` |
+| `make test` | every bench and test of `dv/regression.list`, closing with `N passed, N failed`; with `COVERAGE=1` the benches are built with line, branch and cover-point coverage and each test keeps its data |
+| `make coverage` | merges the data of the last `make test COVERAGE=1` and reports lines and branches per RTL file, the exclusions of `dv/coverage_exclusions.list`, every cover point and every test that the review tables and the targets name; fails on a figure under 90%, a cover point never hit, a named test that did not pass, a run of part of the regression or a missing part of the report |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and a timing report at the slow corner |
 | `make formal` | the SymbiYosys tasks of `dv/formal/bdt_formal.sby` at 4 domains and 6 entries, outside CI |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each built on its own copy and run against its catching test or eqy proof, failing on any row not killed, proved equivalent or waived; run by CI after the test command |
+
+Every bench is built with `--unroll-count 4`, so loops of more than four
+passes stay loops. Unrolled, the testbench helpers that scan every module and
+entry were copied into each caller, and the top-level bench came to about a
+million lines of C++. The table gives the build of the top-level bench at two
+make jobs, measured on a shared machine with a load of 10 to 20 on 8 cores.
+
+| Build of `top` | Wall time | CPU time | Lines of C++ |
+|---|---:|---:|---:|
+| loops of up to 64 passes unrolled (the default) | 1351 s | 1250 s | 1,079,000 |
+| `--unroll-count 4` | 235 s | 187 s | 296,000 |
+| `--unroll-count 4` with coverage | 909 s | 465 s | 358,000 |
+
+Coverage points are placed in `rtl/` only (`dv/coverage.vlt`), and cover
+properties and covergroups keep theirs wherever they are.
+`dv/coverage_exclusions.list` names each excluded range by the text of its
+first and last line, with the reason. The merged data, the report and
+sources annotated with their counts are written to `build/regress/coverage`.
 
 The power-virus test runs the package-and-die model `dv/model/bdt_rlc.py`,
 which needs SciPy. The CI script installs the pinned version (1.17.1) where
