@@ -293,7 +293,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("BDT_TEST_TIMEOUT", 900)),
                         help="wall-clock limit of one test in seconds")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--build-jobs", type=int, default=4)
+    # Each build runs two compile jobs, so half as many builds as cores fill them.
+    parser.add_argument("--build-jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--bench", action="append", help="run only this bench (repeatable)")
     parser.add_argument("--test", action="append", help="run only this test (repeatable)")
     parser.add_argument("--coverage", action="store_true",

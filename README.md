@@ -100,6 +100,10 @@ make jobs, measured on a shared machine with a load of 10 to 20 on 8 cores.
 | `--unroll-count 4` | 235 s | 187 s | 296,000 |
 | `--unroll-count 4` with coverage | 909 s | 465 s | 358,000 |
 
+Left as loops, the top-level tests take up to about twice the CPU time
+(top / hint_wake_latency 1 takes 18.6 s against 8.5 s unrolled), which is
+small beside the 1,000 s of build time saved for each top-level bench.
+
 Coverage points are placed in `rtl/` only (`dv/coverage.vlt`), and cover
 properties and covergroups keep theirs wherever they are.
 `dv/coverage_exclusions.list` names each excluded range by the text of its
