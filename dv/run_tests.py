@@ -13,7 +13,7 @@ import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -240,28 +240,29 @@ def run_all(benches, tests, root, build_dir, log_dir, timeout, build_jobs, test_
     coverage = coverage_dir is not None
     results = []
     with ThreadPoolExecutor(build_jobs) as builders, ThreadPoolExecutor(test_jobs) as runners:
-        builds = {builders.submit(build_bench, name, benches[name], root, build_dir, log_dir,
-                                  coverage): name
-                  for name in needed}
-        pending = {}
-        for future in as_completed(builds):
-            name = builds[future]
-            binary, message = future.result()
-            print(f"BUILD {'OK  ' if binary else 'FAIL'}  {name}  {message}", flush=True)
-            for entry in (entry for entry in tests if entry["bench"] == name):
-                if binary is None:
-                    result = {"status": "fail", "reason": f"bench {name} did not build",
-                              "figures": [], "log": "", "seconds": 0.0}
-                    results.append((entry, result))
-                    report(entry, result)
-                else:
-                    pending[runners.submit(run_test, binary, entry, root, log_dir,
-                                           timeout, coverage_dir)] = entry
-        for future in as_completed(pending):
-            entry = pending[future]
-            result = future.result()
-            results.append((entry, result))
-            report(entry, result)
+        waiting = {builders.submit(build_bench, name, benches[name], root, build_dir, log_dir,
+                                   coverage): ("build", name)
+                   for name in needed}
+        while waiting:
+            done, _ = wait(waiting, return_when=FIRST_COMPLETED)
+            for future in done:
+                kind, item = waiting.pop(future)
+                if kind == "test":
+                    result = future.result()
+                    results.append((item, result))
+                    report(item, result)
+                    continue
+                binary, message = future.result()
+                print(f"BUILD {'OK  ' if binary else 'FAIL'}  {item}  {message}", flush=True)
+                for entry in (entry for entry in tests if entry["bench"] == item):
+                    if binary is None:
+                        result = {"status": "fail", "reason": f"bench {item} did not build",
+                                  "figures": [], "log": "", "seconds": 0.0}
+                        results.append((entry, result))
+                        report(entry, result)
+                    else:
+                        waiting[runners.submit(run_test, binary, entry, root, log_dir,
+                                               timeout, coverage_dir)] = ("test", entry)
     return results
 
 
