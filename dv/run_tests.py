@@ -30,8 +30,11 @@ VERILATOR_ARGS = [
 ]
 
 # Added with --coverage: line and branch points of the RTL, and the points of
-# cover properties and covergroups
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
+# cover properties and covergroups. The counters make -Os compile slowly, and
+# -O1 roughly halves the compile time of the top-level bench for a slightly
+# slower simulation.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt",
+                 "-MAKEFLAGS", "OPT_FAST=-O1"]
 
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_][A-Za-z0-9_.-]*$")
 ERROR_PATTERN = re.compile(r"%Error|TEST FAILED|Assertion failed")
