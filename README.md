@@ -99,10 +99,13 @@ make jobs, measured on a shared machine with a load of 10 to 20 on 8 cores.
 | loops of up to 64 passes unrolled (the default) | 1351 s | 1250 s | 1,079,000 |
 | `--unroll-count 4` | 235 s | 187 s | 296,000 |
 | `--unroll-count 4` with coverage | 909 s | 465 s | 358,000 |
+| `--unroll-count 4` with coverage, `OPT_FAST=-O1` (as `make test COVERAGE=1`) | 348 s | 252 s | 358,000 |
 
 Left as loops, the top-level tests take up to about twice the CPU time
 (top / hint_wake_latency 1 takes 18.6 s against 8.5 s unrolled), which is
 small beside the 1,000 s of build time saved for each top-level bench.
+Coverage builds compile at `-O1`, which costs about 12% more simulation time
+(top / random 1 with its APB traffic turned off: 30.6 s against 27.4 s).
 
 Coverage points are placed in `rtl/` only (`dv/coverage.vlt`), and cover
 properties and covergroups keep theirs wherever they are.
