@@ -228,12 +228,21 @@ Each line is a known issue of the design as it stands, with its reason.
   one entry only.
 - The activity monitors and the gating state machine have small unit
   benches of their own, added so that their mutants are caught quickly.
-- Line and branch coverage is not measured.
+- `make coverage` does not reach the required 90%, so CI fails there. Over
+  the 71 of the 106 regression tests that had finished when it was last
+  measured (`dv/coverage_report.py` on their merged data), the RTL stands at
+  85.1% of lines and 84.5% of branches. `bdt_regs.sv` has 58.7% of its
+  lines, `bdt_cfg_validate.sv` 76.2% and `bdt_telemetry.sv` 87.5% of its
+  branches, because no passing top-level test drives the configuration unit
+  yet and the random top-level tests stop at the APB checker. The cover
+  `FlagCleared` of the preemptive wake path is never hit.
 - The governed power-virus droop in some domains comes within a few LSB of
   the light threshold in the package-and-die model. The model's parameters
   are illustrative, and the bench drives quiet sensors rather than the
   model's codes, so the droop loop is not exercised by this test.
-- CI takes well over the ten minutes aimed at, because every top-level bench
-  variant compiles its own testbench.
+- The whole of `.ci/run` has not been timed since the loop option was
+  added. Each of the seven top-level bench variants still compiles its own
+  testbench, in about 4 minutes at two make jobs without coverage and about
+  6 with coverage on a loaded machine, against 20 minutes before.
 - Timing is known only after synthesis, before placement. No layout, hold
   analysis or gate-level simulation has been run.
