@@ -169,6 +169,18 @@ def excluded_by(exclusions, source, line):
     return None
 
 
+def load_known_misses(path):
+    """Figures under the requirement and covers never hit that may land, with reasons."""
+    known = {}
+    for where, fields in read_table(path, 3, "item figure reason"):
+        if not re.fullmatch(r"(total|rtl/[\w.]+\.sv):(lines|branches)|cover:[\w./]+:[\w.]+",
+                            fields[0]):
+            raise ReportError(f"{where}: '{fields[0]}' is not FILE:lines, FILE:branches, "
+                              f"total:lines, total:branches or cover:FILE:NAME")
+        known[fields[0]] = {"figure": fields[1], "reason": " ".join(fields[2:])}
+    return known
+
+
 # ============================================================================
 # Test plan covers
 # ============================================================================
@@ -226,6 +238,7 @@ def shown(hit, total):
 def build_report(coverage_dir, run, sources, exclusions, plan, minimum):
     lines_out = []
     failures = []
+    misses = {}
 
     # Merge
     data = [coverage_dir / entry["data"] for entry in run.values()
@@ -304,8 +317,10 @@ def build_report(coverage_dir, run, sources, exclusions, plan, minimum):
                          f"{shown(line_hit, line_total)} {branch_hit:>6}/{branch_total:<6} "
                          f"{shown(branch_hit, branch_total)} {excluded:>9}"
                          f"{'   below ' + ' and '.join(marks) if marks else ''}")
-        for mark in marks:
-            failures.append(f"{source}: {mark} below {minimum:.0f}%")
+        if "lines" in marks:
+            misses[f"{source}:lines"] = f"{line_figure:.1f}%"
+        if "branches" in marks:
+            misses[f"{source}:branches"] = f"{branch_figure:.1f}%"
     lines_out.append("-" * len(header))
     line_figure = percent(totals[0], totals[1])
     branch_figure = percent(totals[2], totals[3])
@@ -315,9 +330,9 @@ def build_report(coverage_dir, run, sources, exclusions, plan, minimum):
     if totals[1] == 0 or totals[3] == 0:
         failures.append("the RTL has no line or no branch point in the data")
     if line_figure < minimum:
-        failures.append(f"RTL lines {line_figure:.1f}% against {minimum:.0f}%")
+        misses["total:lines"] = f"{line_figure:.1f}%"
     if branch_figure < minimum:
-        failures.append(f"RTL branches {branch_figure:.1f}% against {minimum:.0f}%")
+        misses["total:branches"] = f"{branch_figure:.1f}%"
 
     # Exclusions
     lines_out.append("2. Exclusions")
@@ -349,7 +364,7 @@ def build_report(coverage_dir, run, sources, exclusions, plan, minimum):
     for (where, name), count in sorted(user.items()):
         lines_out.append(f"{where:<34} {name:<40} {count:>10}{'   never hit' if not count else ''}")
         if count == 0:
-            failures.append(f"cover point {name} at {where} never hit")
+            misses[f"cover:{where.split(':')[0]}:{name}"] = "0"
     lines_out.append("")
 
     # Tests named by the review tables and the targets
@@ -368,7 +383,7 @@ def build_report(coverage_dir, run, sources, exclusions, plan, minimum):
                 failures.append(f"{bench} / {test} did not pass")
         lines_out.append(f"{bench + ' / ' + test:<42} {state:<28} {'; '.join(sorted(origins))}")
     lines_out.append("")
-    return lines_out, failures, (line_figure, branch_figure)
+    return lines_out, failures, misses, (line_figure, branch_figure)
 
 
 def main():
@@ -378,6 +393,7 @@ def main():
     parser.add_argument("--regression", default="dv/regression.list")
     parser.add_argument("--filelist", default="rtl/bdt.f")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.list")
+    parser.add_argument("--known-misses", default="dv/coverage_known_misses.list")
     parser.add_argument("--review", default="doc/design_review.rst")
     parser.add_argument("--readme", default="README.md")
     parser.add_argument("--minimum", type=float, default=MINIMUM)
@@ -393,11 +409,30 @@ def main():
         exclusions = load_exclusions(ROOT / args.exclusions, sources)
         plan = plan_tests(ROOT / args.review, ROOT / args.readme,
                           {(key[0], key[1]) for key in run})
-        report, failures, figures = build_report(coverage_dir, run, sources, exclusions, plan,
-                                                 args.minimum)
+        known = load_known_misses(ROOT / args.known_misses)
+        report, failures, misses, figures = build_report(coverage_dir, run, sources, exclusions,
+                                                         plan, args.minimum)
     except ReportError as error:
         print(f"COVERAGE FAILED: {error}")
         return 1
+
+    # Figures under the minimum and covers never hit fail unless listed
+    report.append("5. Misses against the required figures")
+    report.append("")
+    for item, figure in sorted(misses.items()):
+        if item in known:
+            report.append(f"KNOWN-MISS  {item}  {figure} (listed at {known[item]['figure']}): "
+                          f"{known[item]['reason']}")
+        else:
+            report.append(f"MISS        {item}  {figure}, not listed in "
+                          f"{relative(ROOT / args.known_misses)}")
+            failures.append(f"{item} at {figure} is below the requirement and not a listed "
+                            f"known miss")
+    for item in sorted(set(known) - set(misses)):
+        report.append(f"NOW MET     {item}  (listed as a known miss at {known[item]['figure']})")
+    if not misses and not known:
+        report.append("None.")
+    report.append("")
 
     (coverage_dir / "report.txt").write_text("\n".join(report) + "\n")
     print("\n".join(report))
@@ -408,7 +443,11 @@ def main():
         for failure in failures:
             print(f"COVERAGE FAILED: {failure}")
         return 1
-    print("COVERAGE PASSED")
+    listed = sum(item in known for item in misses)
+    if listed:
+        print(f"COVERAGE: no unlisted miss, {listed} known misses (KNOWN-MISS lines above)")
+    else:
+        print("COVERAGE PASSED")
     return 0
 
 
