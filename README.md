@@ -228,15 +228,15 @@ Each line is a known issue of the design as it stands, with its reason.
   one entry only.
 - The activity monitors and the gating state machine have small unit
   benches of their own, added so that their mutants are caught quickly.
-- `make coverage` does not reach the required 90%. Over the 71 of the 106
-  regression tests that had finished when it was last measured, before the
-  configuration tests were merged (`dv/coverage_report.py` on their merged
-  data), the RTL stands at 85.1% of lines and 84.5% of branches.
-  `bdt_regs.sv` has 58.7% of its lines, `bdt_cfg_validate.sv` 76.2% and
-  `bdt_telemetry.sv` 87.5% of its branches, because no passing top-level
-  test drove the configuration unit and the random top-level tests stopped
-  at the APB checker. The cover `FlagCleared` of the preemptive wake path is
-  never hit.
+- Coverage has not been measured over the whole regression since the
+  configuration tests were merged. The 31 passing tests of bench top alone
+  give 96.2% of the RTL's lines and 93.4% of its branches
+  (`dv/coverage_report.py` on their data), with `bdt_avail.sv` at 75.0% of
+  its branches, `bdt_cfg_validate.sv` at 86.7% of its lines and
+  `bdt_regs.sv` at 86.5% of its branches, and the covers
+  `WalkReversedDown`, `WalkedUpShort` and `CountChanged` not hit by those
+  tests. Before that merge, 71 of the 106 tests gave 85.1% of lines and
+  84.5% of branches, because no passing test drove the configuration unit.
 - The governed power-virus droop in some domains comes within a few LSB of
   the light threshold in the package-and-die model. The model's parameters
   are illustrative, and the bench drives quiet sensors rather than the
