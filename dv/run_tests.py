@@ -13,7 +13,7 @@ import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor, as_completed
+from concurrent.futures import FIRST_COMPLETED, ThreadPoolExecutor, wait
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
@@ -29,9 +29,12 @@ VERILATOR_ARGS = [
     "-Wno-fatal", "+incdir+rtl",
 ]
 
-# Added with --coverage: line and branch points of every block, and the points
-# of cover properties and covergroups
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user"]
+# Added with --coverage: line and branch points of the RTL, and the points of
+# cover properties and covergroups. The counters make -Os compile slowly, and
+# -O1 roughly halves the compile time of the top-level bench for a slightly
+# slower simulation.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt",
+                 "-MAKEFLAGS", "OPT_FAST=-O1"]
 
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_][A-Za-z0-9_.-]*$")
 ERROR_PATTERN = re.compile(r"%Error|TEST FAILED|Assertion failed")
@@ -240,28 +243,29 @@ def run_all(benches, tests, root, build_dir, log_dir, timeout, build_jobs, test_
     coverage = coverage_dir is not None
     results = []
     with ThreadPoolExecutor(build_jobs) as builders, ThreadPoolExecutor(test_jobs) as runners:
-        builds = {builders.submit(build_bench, name, benches[name], root, build_dir, log_dir,
-                                  coverage): name
-                  for name in needed}
-        pending = {}
-        for future in as_completed(builds):
-            name = builds[future]
-            binary, message = future.result()
-            print(f"BUILD {'OK  ' if binary else 'FAIL'}  {name}  {message}", flush=True)
-            for entry in (entry for entry in tests if entry["bench"] == name):
-                if binary is None:
-                    result = {"status": "fail", "reason": f"bench {name} did not build",
-                              "figures": [], "log": "", "seconds": 0.0}
-                    results.append((entry, result))
-                    report(entry, result)
-                else:
-                    pending[runners.submit(run_test, binary, entry, root, log_dir,
-                                           timeout, coverage_dir)] = entry
-        for future in as_completed(pending):
-            entry = pending[future]
-            result = future.result()
-            results.append((entry, result))
-            report(entry, result)
+        waiting = {builders.submit(build_bench, name, benches[name], root, build_dir, log_dir,
+                                   coverage): ("build", name)
+                   for name in needed}
+        while waiting:
+            done, _ = wait(waiting, return_when=FIRST_COMPLETED)
+            for future in done:
+                kind, item = waiting.pop(future)
+                if kind == "test":
+                    result = future.result()
+                    results.append((item, result))
+                    report(item, result)
+                    continue
+                binary, message = future.result()
+                print(f"BUILD {'OK  ' if binary else 'FAIL'}  {item}  {message}", flush=True)
+                for entry in (entry for entry in tests if entry["bench"] == item):
+                    if binary is None:
+                        result = {"status": "fail", "reason": f"bench {item} did not build",
+                                  "figures": [], "log": "", "seconds": 0.0}
+                        results.append((entry, result))
+                        report(entry, result)
+                    else:
+                        waiting[runners.submit(run_test, binary, entry, root, log_dir,
+                                               timeout, coverage_dir)] = ("test", entry)
     return results
 
 
@@ -293,7 +297,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=int(os.environ.get("BDT_TEST_TIMEOUT", 900)),
                         help="wall-clock limit of one test in seconds")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
-    parser.add_argument("--build-jobs", type=int, default=4)
+    # Each build runs two compile jobs, so half as many builds as cores fill them.
+    parser.add_argument("--build-jobs", type=int, default=max(1, (os.cpu_count() or 2) // 2))
     parser.add_argument("--bench", action="append", help="run only this bench (repeatable)")
     parser.add_argument("--test", action="append", help="run only this test (repeatable)")
     parser.add_argument("--coverage", action="store_true",

@@ -75,16 +75,43 @@ The test command is:
 make lint elab test
 ```
 
-CI runs the test command and then `make mutants`.
+CI runs the test command with `COVERAGE=1`, then `make coverage` and
+`make mutants`.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both shipped builds |
 | `make elab` | Yosys `read_slang` of both builds, failing on a latch, loop, undriven or multiply driven net |
-| `make test` | every bench and test of `dv/regression.list`, closing with `N passed, N failed` |
+| `make test` | every bench and test of `dv/regression.list`, closing with `N passed, N failed`; with `COVERAGE=1` the benches are built with line, branch and cover-point coverage and each test keeps its data |
+| `make coverage` | merges the data of the last `make test COVERAGE=1` and reports lines and branches per RTL file, the exclusions of `dv/coverage_exclusions.list`, every cover point and every test that the review tables and the targets name; fails on a figure under 90% or a cover point never hit unless `dv/coverage_known_misses.list` lists it (printed as KNOWN-MISS), and always on a named test that did not pass, a run of part of the regression or a missing part of the report |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and a timing report at the slow corner |
 | `make formal` | the SymbiYosys tasks of `dv/formal/bdt_formal.sby` at 4 domains and 6 entries, outside CI |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each built on its own copy and run against its catching test or eqy proof, failing on any row not killed, proved equivalent or waived; run by CI after the test command |
+
+Every bench is built with `--unroll-count 4`, so loops of more than four
+passes stay loops. Unrolled, the testbench helpers that scan every module and
+entry were copied into each caller, and the top-level bench came to about a
+million lines of C++. The table gives the build of the top-level bench at two
+make jobs, measured on a shared machine with a load of 10 to 20 on 8 cores.
+
+| Build of `top` | Wall time | CPU time | Lines of C++ |
+|---|---:|---:|---:|
+| loops of up to 64 passes unrolled (the default) | 1351 s | 1250 s | 1,079,000 |
+| `--unroll-count 4` | 235 s | 187 s | 296,000 |
+| `--unroll-count 4` with coverage | 909 s | 465 s | 358,000 |
+| `--unroll-count 4` with coverage, `OPT_FAST=-O1` (as `make test COVERAGE=1`) | 348 s | 252 s | 358,000 |
+
+Left as loops, the top-level tests take up to about twice the CPU time
+(top / hint_wake_latency 1 takes 18.6 s against 8.5 s unrolled), which is
+small beside the 1,000 s of build time saved for each top-level bench.
+Coverage builds compile at `-O1`, which costs about 12% more simulation time
+(top / random 1 with its APB traffic turned off: 30.6 s against 27.4 s).
+
+Coverage points are placed in `rtl/` only (`dv/coverage.vlt`), and cover
+properties and covergroups keep theirs wherever they are.
+`dv/coverage_exclusions.list` names each excluded range by the text of its
+first and last line, with the reason. The merged data, the report and
+sources annotated with their counts are written to `build/regress/coverage`.
 
 The power-virus test runs the package-and-die model `dv/model/bdt_rlc.py`,
 which needs SciPy. The CI script installs the pinned version (1.17.1) where
@@ -201,12 +228,22 @@ Each line is a known issue of the design as it stands, with its reason.
   one entry only.
 - The activity monitors and the gating state machine have small unit
   benches of their own, added so that their mutants are caught quickly.
-- Line and branch coverage is not measured.
+- Coverage has not been measured over the whole regression since the
+  configuration tests were merged. The 31 passing tests of bench top alone
+  give 96.2% of the RTL's lines and 93.4% of its branches
+  (`dv/coverage_report.py` on their data), with `bdt_avail.sv` at 75.0% of
+  its branches, `bdt_cfg_validate.sv` at 86.7% of its lines and
+  `bdt_regs.sv` at 86.5% of its branches, and the covers
+  `WalkReversedDown`, `WalkedUpShort` and `CountChanged` not hit by those
+  tests. Before that merge, 71 of the 106 tests gave 85.1% of lines and
+  84.5% of branches, because no passing test drove the configuration unit.
 - The governed power-virus droop in some domains comes within a few LSB of
   the light threshold in the package-and-die model. The model's parameters
   are illustrative, and the bench drives quiet sensors rather than the
   model's codes, so the droop loop is not exercised by this test.
-- CI takes well over the ten minutes aimed at, because every top-level bench
-  variant compiles its own testbench.
+- The whole of `.ci/run` has not been timed since the loop option was
+  added. Each of the seven top-level bench variants still compiles its own
+  testbench, in about 4 minutes at two make jobs without coverage and about
+  6 with coverage on a loaded machine, against 20 minutes before.
 - Timing is known only after synthesis, before placement. No layout, hold
   analysis or gate-level simulation has been run.
