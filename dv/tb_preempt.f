@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/bdt_pkg.sv
+rtl/bdt_preempt.sv
+dv/tb/bdt_preempt_tb.sv
