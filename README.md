@@ -61,10 +61,10 @@ The specification is `doc/interface.rst`, the review of the architecture is
 |---|---|
 | Activity monitors | built, tested at the top level and in a unit bench for its mutants |
 | Domain admission engine | built, own testbench and top-level tests |
-| Preemptive wake path | built, tested at the top level |
+| Preemptive wake path | built, tested at the top level and in a unit bench |
 | Progressive sequencer | built, tested at the top level |
 | Droop loop | built, own testbench and top-level tests |
-| Availability interface | built, tested at the top level |
+| Availability interface | built, tested at the top level and in a unit bench of both builds |
 | Configuration and telemetry | not built; the active configuration is `RESET_CONFIG`, every APB transfer ends with `pslverr_o`, and sensor faults hold until reset |
 
 ## Use
@@ -195,12 +195,19 @@ Each line is a known issue of the design as it stands, with its reason.
   progressive module 63 did not return to ON from PARKING while droop
   freezes and faults act on its domains, and the cause is not yet traced
   (`dv/known_failures.list`).
-- The mutant table holds 16 of its 30 rows. The shares of the preemptive
-  wake path, progressive sequencer, droop loop and configuration unit are
-  not drawn yet. Row M08 is proved equivalent for a module that gates as
-  one entry only.
-- The activity monitors and the gating state machine have small unit
-  benches of their own, added so that their mutants are caught quickly.
+- The mutant table holds 25 of its 30 rows. The share of the configuration
+  and telemetry unit is not drawn yet. Row M08 is proved equivalent for a
+  module that gates as one entry only.
+- The activity monitors, the gating state machine, the preemptive wake path
+  and the availability interface have small unit benches of their own,
+  added so that their mutants are caught quickly. The availability bench
+  runs the counts of the default progressive map on a build of 12 modules.
+- preempt / random seeds 1 and 2 fail on the preemptive path's own
+  assertion `FlagKeptWhileHintHigh`. A stuck flag that is still set when
+  its hint rises again is cleared by software during the new run, before
+  that run is stuck. The interface (Section 8 and Section 11.2.2) allows
+  the clear, and the flag and `hint_o` match the bench's model, so the
+  assertion is stronger than the rule (`dv/known_failures.list`).
 - Line and branch coverage is not measured.
 - The governed power-virus droop in some domains comes within a few LSB of
   the light threshold in the package-and-die model. The model's parameters
