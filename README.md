@@ -110,7 +110,7 @@ measured each one. Test names are given as bench / test.
 | Last wake of all 64 modules from deep idle | 36 cycles from demand to `clk_en_o` | within the bound of the interface, Section 7.12 | `make test` (top / wake_all_64) |
 | Progressive walk, first grant to `available_o` | 20 cycles for an L2 bank, 14 for the vector register file | as the interface, Section 10.5 | `make test` (top / prog_walk) |
 | Budgets per cycle and per window in every domain | never exceeded in any test | never | `make test` (independent checkers) |
-| Mutants of the activity monitors, availability interface and admission engine | 13 of 16 killed, 3 proved equivalent by eqy, none waived | every row killed or proved equivalent, at most two waived | `make mutants` |
+| Mutants of the activity monitors, gating state machine, admission engine, preemptive wake path, availability interface and droop loop | 22 of 25 killed, 3 proved equivalent by eqy, none waived, in 12 minutes 16 seconds with 2 jobs | every row killed or proved equivalent, at most two waived | `make mutants` (`MUTANT_JOBS=2`) |
 
 The worst setup path of each pipeline group at the slow corner is given
 below (`make synth`, before placement, ideal clock, no wire parasitics,
