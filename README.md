@@ -202,12 +202,6 @@ Each line is a known issue of the design as it stands, with its reason.
   and the availability interface have small unit benches of their own,
   added so that their mutants are caught quickly. The availability bench
   runs the counts of the default progressive map on a build of 12 modules.
-- preempt / random seeds 1 and 2 fail on the preemptive path's own
-  assertion `FlagKeptWhileHintHigh`. A stuck flag that is still set when
-  its hint rises again is cleared by software during the new run, before
-  that run is stuck. The interface (Section 8 and Section 11.2.2) allows
-  the clear, and the flag and `hint_o` match the bench's model, so the
-  assertion is stronger than the rule (`dv/known_failures.list`).
 - Line and branch coverage is not measured.
 - The governed power-virus droop in some domains comes within a few LSB of
   the light threshold in the package-and-die model. The model's parameters
