@@ -43,6 +43,7 @@ module bdt_avail_tb
   logic        [    NumModules-1:0]                     grant;
   logic        [    NumModules-1:0]                     grant_on;
   logic        [    NumModules-1:0]                     in_flight;
+  sub_count_t  [NumProgressive-1:0]                     sub_count;
   request_t    [    NumModules-1:0]                     req;
   logic        [    NumModules-1:0]                     module_off;
   logic        [    NumModules-1:0]                     clk_en;
@@ -64,6 +65,7 @@ module bdt_avail_tb
     .grant_i     (grant),
     .grant_on_i  (grant_on),
     .in_flight_i (in_flight),
+    .sub_count_i (sub_count),
     .req_o       (req),
     .module_off_o(module_off),
     .clk_en_o    (clk_en),
@@ -74,6 +76,12 @@ module bdt_avail_tb
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
+  end
+
+  // Every row runs at the count it is wired for. Smaller programmed counts
+  // are left to the top-level tests of the configuration.
+  for (genvar r = 0; r < NumProgressive; r++) begin : g_count
+    assign sub_count[r] = Map[r].sub_count;
   end
 
   // ==========================================================================
