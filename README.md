@@ -195,13 +195,18 @@ Each line is a known issue of the design as it stands, with its reason.
   progressive module 63 did not return to ON from PARKING while droop
   freezes and faults act on its domains, and the cause is not yet traced
   (`dv/known_failures.list`).
-- The mutant table holds 25 of its 30 rows. The share of the configuration
-  and telemetry unit is not drawn yet. Row M08 is proved equivalent for a
-  module that gates as one entry only.
-- The activity monitors, the gating state machine, the preemptive wake path
-  and the availability interface have small unit benches of their own,
-  added so that their mutants are caught quickly. The availability bench
-  runs the counts of the default progressive map on a build of 12 modules.
+- Row M08 of the mutant table is proved equivalent for a module that gates
+  as one entry only. Row M31 changes only flag bits of modules outside the
+  build, so it is caught by the register bench of the small build
+  (regs_small) and makes no difference in the full build.
+- The activity monitors, the gating state machine, the preemptive wake path,
+  the availability interface and the APB registers have small unit benches
+  of their own, added so that their mutants are caught quickly. The
+  availability bench runs the counts of the default progressive map on a
+  build of 12 modules, with every programmed count at its wired value. The
+  register bench checks the register map, reset values, strobes, error
+  responses, flags and their clears, and valid, rejected and refused-write
+  commits, but not the telemetry values or the interrupt output.
 - Line and branch coverage is not measured.
 - The governed power-virus droop in some domains comes within a few LSB of
   the light threshold in the package-and-die model. The model's parameters
