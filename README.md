@@ -110,7 +110,7 @@ measured each one. Test names are given as bench / test.
 | Last wake of all 64 modules from deep idle | 36 cycles from demand to `clk_en_o` | within the bound of the interface, Section 7.12 | `make test` (top / wake_all_64) |
 | Progressive walk, first grant to `available_o` | 20 cycles for an L2 bank, 14 for the vector register file | as the interface, Section 10.5 | `make test` (top / prog_walk) |
 | Budgets per cycle and per window in every domain | never exceeded in any test | never | `make test` (independent checkers) |
-| Mutants of the activity monitors, gating state machine, admission engine, preemptive wake path, availability interface and droop loop | 22 of 25 killed, 3 proved equivalent by eqy, none waived, in 12 minutes 16 seconds with 2 jobs | every row killed or proved equivalent, at most two waived | `make mutants` (`MUTANT_JOBS=2`) |
+| Mutants of all seven units, 30 rows | 21 killed, 3 proved equivalent by eqy, none waived, 6 admission rows not decided because the admission unit bench does not build since the configuration merge; 11 minutes 3 seconds with 2 jobs | every row killed or proved equivalent, at most two waived | `make mutants` (`MUTANT_JOBS=2`) |
 
 The worst setup path of each pipeline group at the slow corner is given
 below (`make synth`, before placement, ideal clock, no wire parasitics,
@@ -195,6 +195,12 @@ Each line is a known issue of the design as it stands, with its reason.
   progressive module 63 did not return to ON from PARKING while droop
   freezes and faults act on its domains, and the cause is not yet traced
   (`dv/known_failures.list`).
+- The admission benches (adm_directed and adm) do not build since the
+  configuration unit was merged. Verilator cannot evaluate the package
+  constant `DefaultConfig`, whose call of `default_config` leaves the
+  progressive map to its default argument. Until the map is passed
+  explicitly, mutant rows M10, M12, M15, M16, M19 and M20 end in a build
+  error, which is not a kill.
 - Row M08 of the mutant table is proved equivalent for a module that gates
   as one entry only. Row M31 changes only flag bits of modules outside the
   build, so it is caught by the register bench of the small build
