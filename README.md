@@ -61,10 +61,10 @@ The specification is `doc/interface.rst`, the review of the architecture is
 |---|---|
 | Activity monitors | built, tested at the top level and in a unit bench for its mutants |
 | Domain admission engine | built, own testbench and top-level tests |
-| Preemptive wake path | built, tested at the top level |
+| Preemptive wake path | built, tested at the top level and in a unit bench |
 | Progressive sequencer | built, tested at the top level |
 | Droop loop | built, own testbench and top-level tests |
-| Availability interface | built, tested at the top level |
+| Availability interface | built, tested at the top level and in a unit bench of both builds |
 | Configuration and telemetry | not built; the active configuration is `RESET_CONFIG`, every APB transfer ends with `pslverr_o`, and sensor faults hold until reset |
 
 ## Use
@@ -137,7 +137,7 @@ measured each one. Test names are given as bench / test.
 | Last wake of all 64 modules from deep idle | 36 cycles from demand to `clk_en_o` | within the bound of the interface, Section 7.12 | `make test` (top / wake_all_64) |
 | Progressive walk, first grant to `available_o` | 20 cycles for an L2 bank, 14 for the vector register file | as the interface, Section 10.5 | `make test` (top / prog_walk) |
 | Budgets per cycle and per window in every domain | never exceeded in any test | never | `make test` (independent checkers) |
-| Mutants of the activity monitors, availability interface and admission engine | 13 of 16 killed, 3 proved equivalent by eqy, none waived | every row killed or proved equivalent, at most two waived | `make mutants` |
+| Mutants of all seven units, 30 rows | 21 killed, 3 proved equivalent by eqy, none waived, 6 admission rows not decided because the admission unit bench does not build since the configuration merge; 11 minutes 3 seconds with 2 jobs | every row killed or proved equivalent, at most two waived | `make mutants` (`MUTANT_JOBS=2`) |
 
 The worst setup path of each pipeline group at the slow corner is given
 below (`make synth`, before placement, ideal clock, no wire parasitics,
@@ -222,12 +222,18 @@ Each line is a known issue of the design as it stands, with its reason.
   progressive module 63 did not return to ON from PARKING while droop
   freezes and faults act on its domains, and the cause is not yet traced
   (`dv/known_failures.list`).
-- The mutant table holds 16 of its 30 rows. The shares of the preemptive
-  wake path, progressive sequencer, droop loop and configuration unit are
-  not drawn yet. Row M08 is proved equivalent for a module that gates as
-  one entry only.
-- The activity monitors and the gating state machine have small unit
-  benches of their own, added so that their mutants are caught quickly.
+- Row M08 of the mutant table is proved equivalent for a module that gates
+  as one entry only. Row M31 changes only flag bits of modules outside the
+  build, so it is caught by the register bench of the small build
+  (regs_small) and makes no difference in the full build.
+- The activity monitors, the gating state machine, the preemptive wake path,
+  the availability interface and the APB registers have small unit benches
+  of their own, added so that their mutants are caught quickly. The
+  availability bench runs the counts of the default progressive map on a
+  build of 12 modules, with every programmed count at its wired value. The
+  register bench checks the register map, reset values, strobes, error
+  responses, flags and their clears, and valid, rejected and refused-write
+  commits, but not the telemetry values or the interrupt output.
 - Coverage has not been measured over the whole regression since the
   configuration tests were merged. The 31 passing tests of bench top alone
   give 96.2% of the RTL's lines and 93.4% of its branches
