@@ -300,10 +300,6 @@ package bdt_model_pkg;
         off_registered = req[m].valid && (req[m].dir == DirOff);
 
         if (sequencer[m] != null) begin
-          // A committed sub-entry count is taken only while the module is fully off
-          if (sequencer[m].state == GateOff && sequencer[m].position == 0) begin
-            sequencer[m].sub_count = int'(active_cfg.sub_count[sequencer_row[m]]);
-          end
           next_req[m] = sequencer[m].evaluate(cycle, grant[m], grant_on[m], in_flight[m], req[m],
                                               wake, idle[m],
                                               int'(active_cfg.module_cfg[m].settle));

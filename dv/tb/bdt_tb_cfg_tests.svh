@@ -1147,7 +1147,7 @@ task automatic test_cfg_sub_count_commit();
 
   counts    = ResetConfig.sub_count;
   counts[0] = sub_count_t'(3);
-  counts[4] = sub_count_t'(1);
+  counts[4] = sub_count_t'(2);
   apb_write_word(RegSubCount, count_word(counts));
   apb_write_word(RegCtrl, 32'h1);
   ticks(NumDomains + 6);
@@ -1160,7 +1160,7 @@ task automatic test_cfg_sub_count_commit();
   ticks(4);
   $display("  bank %0d on with %0d sub-clocks, vector register file %0d with %0d", bank,
            sub_clocks_on(0), vector, sub_clocks_on(4));
-  if (PROGRESSIVE_EN && (sub_clocks_on(0) != 3 || sub_clocks_on(4) != 1)) begin
+  if (PROGRESSIVE_EN && (sub_clocks_on(0) != 3 || sub_clocks_on(4) != 2)) begin
     fail("committed sub-entry counts not used on the next walk");
   end
 
@@ -1170,7 +1170,7 @@ task automatic test_cfg_sub_count_commit();
   ticks(NumDomains + 6);
   expect_read(RegCommitResult, result_word(1, 0, 0, 0), "count commit while on");
   ticks(4);
-  if (PROGRESSIVE_EN && (sub_clocks_on(0) != 3 || sub_clocks_on(4) != 1)) begin
+  if (PROGRESSIVE_EN && (sub_clocks_on(0) != 3 || sub_clocks_on(4) != 2)) begin
     fail("a module that is on changed its sub-entry count");
   end
   set_access(bank, 1'b0);
