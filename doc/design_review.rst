@@ -232,7 +232,8 @@ The table lists the cases found by reading the plan a second time.
        counts (Sections 10.1 and 10.8).
      - top / cfg_sub_count_commit commits counts while the modules are off
        and while they are on, and checks that the new count acts only once
-       the module is fully off. Assertions
+       the module is fully off; it is a listed known failure until the block
+       model passes committed counts to its sequencer model. Assertions
        ``CountLoadsOnlyWhenEmpty`` and ``CountHeldUnlessLoaded`` of
        ``bdt_prog_seq`` check that a count changes only while the module is
        fully off, and ``SubCountInRange`` of ``bdt_avail`` that it lies in 1
