@@ -1133,11 +1133,39 @@ task automatic test_cfg_reject_sub_count();
 endtask
 
 // Counts committed while the module is off act on its next walk; a count
-// committed while it is on waits until it is fully off again.
+// committed while it is on waits until it is fully off again. A walk of count c
+// takes c steps, the last switching every remaining sub-clock, so the steps
+// are counted on each row.
+task automatic walk_rows(input int unsigned bank, input int unsigned vector, input bit wake,
+                         output int unsigned bank_steps, output int unsigned vector_steps);
+  int unsigned bank_last;
+  int unsigned vector_last;
+  longint      start;
+  bank_steps   = 0;
+  vector_steps = 0;
+  bank_last    = sub_clocks_on(0);
+  vector_last  = sub_clocks_on(4);
+  set_access(bank, wake);
+  set_access(vector, wake);
+  start = cycle;
+  while (cycle < start + 300) begin
+    tick();
+    if (sub_clocks_on(0) != bank_last) bank_steps++;
+    if (sub_clocks_on(4) != vector_last) vector_steps++;
+    bank_last   = sub_clocks_on(0);
+    vector_last = sub_clocks_on(4);
+    if (wake && available_o[bank] && available_o[vector]) break;
+    if (!wake && !clk_en_o[bank] && !clk_en_o[vector]) break;
+  end
+  ticks(4);
+endtask
+
 task automatic test_cfg_sub_count_commit();
   sub_count_array_t counts;
   int unsigned      bank;
   int unsigned      vector;
+  int unsigned      bank_steps;
+  int unsigned      vector_steps;
   cycle_limit = 20000;
   stop_random_traffic();
   reset_for(3);
@@ -1153,38 +1181,28 @@ task automatic test_cfg_sub_count_commit();
   ticks(NumDomains + 6);
   expect_read(RegCommitResult, result_word(1, 0, 0, 0), "count commit");
 
-  set_access(bank, 1'b1);
-  set_access(vector, 1'b1);
-  wait_available(bank, 200);
-  wait_available(vector, 200);
-  ticks(4);
-  $display("  bank %0d on with %0d sub-clocks, vector register file %0d with %0d", bank,
-           sub_clocks_on(0), vector, sub_clocks_on(4));
-  if (PROGRESSIVE_EN && (sub_clocks_on(0) != 3 || sub_clocks_on(4) != 2)) begin
+  walk_rows(bank, vector, 1'b1, bank_steps, vector_steps);
+  $display("  walk up after the commit: bank %0d in %0d steps, vector register file %0d in %0d",
+           bank, bank_steps, vector, vector_steps);
+  if (PROGRESSIVE_EN && (bank_steps != 3 || vector_steps != 2)) begin
     fail("committed sub-entry counts not used on the next walk");
   end
 
-  // Back to the map counts while both are on
+  // Back to the map counts while both are on: the walk down keeps the old counts
   apb_write_word(RegSubCount, count_word(ResetConfig.sub_count));
   apb_write_word(RegCtrl, 32'h1);
   ticks(NumDomains + 6);
   expect_read(RegCommitResult, result_word(1, 0, 0, 0), "count commit while on");
-  ticks(4);
-  if (PROGRESSIVE_EN && (sub_clocks_on(0) != 3 || sub_clocks_on(4) != 2)) begin
-    fail("a module that is on changed its sub-entry count");
+  walk_rows(bank, vector, 1'b0, bank_steps, vector_steps);
+  $display("  walk down: %0d and %0d steps", bank_steps, vector_steps);
+  if (PROGRESSIVE_EN && (bank_steps != 3 || vector_steps != 2)) begin
+    fail("a module that was on changed its sub-entry count partway");
   end
-  set_access(bank, 1'b0);
-  set_access(vector, 1'b0);
-  wait_off(bank, 300);
-  wait_off(vector, 300);
-  ticks(4);
-  set_access(bank, 1'b1);
-  set_access(vector, 1'b1);
-  wait_available(bank, 200);
-  wait_available(vector, 200);
-  ticks(4);
-  if (PROGRESSIVE_EN && (sub_clocks_on(0) != int'(ProgressiveMap[0].sub_count) ||
-                         sub_clocks_on(4) != int'(ProgressiveMap[4].sub_count))) begin
+  ticks(10);
+  walk_rows(bank, vector, 1'b1, bank_steps, vector_steps);
+  $display("  walk up once fully off: %0d and %0d steps", bank_steps, vector_steps);
+  if (PROGRESSIVE_EN && (bank_steps != int'(ProgressiveMap[0].sub_count) ||
+                         vector_steps != int'(ProgressiveMap[4].sub_count))) begin
     fail("the map counts did not return after the module was fully off");
   end
   free_access(bank);
