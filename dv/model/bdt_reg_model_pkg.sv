@@ -236,7 +236,8 @@ package bdt_reg_model_pkg;
     endfunction
 
     function bit row_used(input int unsigned r);
-      return progressive_en && r < num_progressive;
+      return progressive_en && r < num_progressive && progressive_map[r].sub_count != '0 &&
+             int'(progressive_map[r].module_id) < int'(num_modules);
     endfunction
 
     function sub_count_array_t clean_counts(input sub_count_array_t counts);
