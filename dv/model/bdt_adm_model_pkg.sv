@@ -497,6 +497,30 @@ package bdt_adm_model_pkg;
       return urgent_q[m];
     endfunction
 
+    // Accept bit of module m's entry in domain d, registered by the last clock()
+    function bit accepted(int unsigned m, int unsigned d);
+      if (m >= num_modules || d >= num_domains || entry_of[m][d] < 0) return 1'b0;
+      return accept_q[d][entry_of[m][d]];
+    endfunction
+
+    // Fit bit of module m's entry in domain d, registered by the last clock()
+    function bit fit(int unsigned m, int unsigned d);
+      if (m >= num_modules || d >= num_domains || entry_of[m][d] < 0) return 1'b0;
+      return fit_q[d][entry_of[m][d]];
+    endfunction
+
+    // Domain d passes every domain condition of the bypass in the current cycle
+    // except the one on the request register.
+    function bit bypass_open(int unsigned d);
+      if (d >= num_domains) return 1'b0;
+      return !freeze_q[d] && !fallback_q[d] && urgent_module_in(d) < 0 && !accepted_any(d);
+    endfunction
+
+    function bit enabled(int unsigned m, int unsigned d);
+      if (m >= num_modules) return 1'b0;
+      return enabled_in(m, d);
+    endfunction
+
     // Registered state of every domain, for failure reports
     function string describe();
       string text = "";

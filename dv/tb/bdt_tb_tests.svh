@@ -1397,3 +1397,170 @@ task automatic test_hint_wake_latency();
   drain(2000);
   report_figures();
 endtask
+
+// ----------------------------------------------------------------------------
+// o2_bypass_and_request
+// ----------------------------------------------------------------------------
+
+// Review case O2 in domain 4 of the default weights (up 16, window 32). Module 9
+// is hinted in t - 2 and bypassed alone in domain 5, so the hint of register-file
+// slice 45 in t - 1 finds domain 5 busy and its ON is registered for S1 in t. In
+// t, A is hinted in domain 4 with its fit bit set and nothing accepted there in
+// t - 1: every bypass condition holds except the empty request register, and S1
+// accepts 45. A must wait for its own registered request.
+//
+// Per-cycle variant: A is multiplier 8, and 8 + 10 is above the up budget.
+// Window variant: branch ALU 0 (6) with 41 (12) and 8 (8) granted in t - 5 and
+// t - 3, so 6 + 10 fits the up budget but the window would hold 36.
+localparam int unsigned O2Domain      = 4;
+localparam int unsigned O2BusyDomain  = 5;
+localparam int unsigned O2Registered  = ModIrf0;
+localparam int unsigned O2Busy        = ModMul0 + 1;
+
+task automatic o2_case(input bit window_variant);
+  int unsigned a;
+  int unsigned history_module [$];
+  int          history_offset [$];
+  int          first_offset;
+  int          blocker;
+  longint      t;
+  longint      rise_a;
+  longint      rise_b;
+  longint      expected_a;
+  string       name;
+  string       reason;
+  bit [MaxModules-1:0]   hinted;
+  logic [MaxDomains-1:0] domains;
+
+  name = window_variant ? "window" : "per_cycle";
+  if (window_variant) begin
+    a              = ModAlu0;
+    history_module = '{ModL1d0 + 2, ModMul0};
+    history_offset = '{-6, -4};
+    first_offset   = -6;
+    expected_a     = 4;
+  end else begin
+    a              = ModMul0;
+    first_offset   = -2;
+    expected_a     = 3;
+  end
+  if (monitor.member_count[a] != 1 || monitor.member_domain[a][0] != O2Domain) begin
+    fail($sformatf("o2 %s: module %0d is not certain in domain %0d", name, a, O2Domain));
+  end
+  hinted = '0;
+  hinted[a] = 1'b1;
+  hinted[O2Registered] = 1'b1;
+  hinted[O2Busy] = 1'b1;
+  foreach (history_module[i]) hinted[history_module[i]] = 1'b1;
+  domains = '0;
+  for (int unsigned x = 0; x < monitor.num_modules; x++) begin
+    if (hinted[x]) domains |= domains_of(x);
+  end
+  expect_idle_domains(domains, $sformatf("o2 %s", name));
+
+  // Hints from t + first_offset to t
+  for (int offset = first_offset; offset <= 0; offset++) begin
+    hint_value = '0;
+    foreach (history_module[i]) begin
+      if (history_offset[i] == offset) hint_value[history_module[i]] = 1'b1;
+    end
+    if (offset == -2) hint_value[O2Busy] = 1'b1;
+    if (offset == -1) hint_value[O2Registered] = 1'b1;
+    if (offset == 0) hint_value[a] = 1'b1;
+
+    // The model now holds the registered state of the cycle about to run.
+    if (PREEMPT_EN && offset == -1 && !model.adm.accepted(O2Busy, O2BusyDomain)) begin
+      fail($sformatf("o2 %s: module %0d was not bypassed in domain %0d in t - 2", name, O2Busy,
+                     O2BusyDomain));
+    end
+    if (PREEMPT_EN && offset == 0) begin
+      reason = "";
+      blocker = -1;
+      for (int unsigned x = 0; x < monitor.num_modules; x++) begin
+        if (x != O2Registered && model.adm.enabled(x, O2Domain) && model.req[x].valid) blocker = x;
+      end
+      if (!(model.req[O2Registered].valid && model.req[O2Registered].dir == DirOn)) begin
+        reason = $sformatf("no ON request of module %0d in the request register", O2Registered);
+      end else if (model.adm.accepted(O2Registered, O2Domain)) begin
+        reason = $sformatf("module %0d already accepted in t - 1", O2Registered);
+      end else if (blocker >= 0) begin
+        reason = $sformatf("module %0d also holds a request in domain %0d", blocker, O2Domain);
+      end else if (model.state[a] != GateOff || model.req[a].valid || model.hint_flag[a]) begin
+        reason = $sformatf("module %0d is not OFF without a request", a);
+      end else if (!model.adm.fit(a, O2Domain)) begin
+        reason = $sformatf("the fit bit of module %0d is clear", a);
+      end else if (!model.adm.bypass_open(O2Domain)) begin
+        reason = $sformatf("domain %0d is frozen, on fallback, urgent or accepted in t - 1",
+                           O2Domain);
+      end
+      if (reason != "") fail($sformatf("o2 %s: the review case was not reached: %s", name, reason));
+    end
+    tick();
+  end
+  hint_value = '0;
+  t = cycle;
+
+  if (PREEMPT_EN) begin
+    for (int unsigned k = 0; k < monitor.member_count[O2Registered]; k++) begin
+      if (!model.adm.accepted(O2Registered, monitor.member_domain[O2Registered][k])) begin
+        fail($sformatf("o2 %s: S1 did not accept module %0d in domain %0d in %0d", name,
+                       O2Registered, monitor.member_domain[O2Registered][k], t));
+      end
+    end
+    if (model.adm.accepted(a, O2Domain)) begin
+      fail($sformatf("o2 %s: the model bypassed module %0d in %0d", name, a, t));
+    end
+    figure($sformatf("o2_%s_bypass_cycle", name), t,
+           $sformatf("hint of module %0d meeting every bypass condition but the empty request register",
+                     a));
+    figure($sformatf("o2_%s_accept_cycle", name), t,
+           $sformatf("S1 accepts the registered ON of module %0d", O2Registered));
+  end
+
+  rise_a = -1;
+  rise_b = -1;
+  while (cycle < t + 40) begin
+    tick();
+    if (rise_a < 0 && clk_en_o[a]) rise_a = cycle;
+    if (rise_b < 0 && clk_en_o[O2Registered]) rise_b = cycle;
+    for (int unsigned x = 0; x < monitor.num_modules; x++) begin
+      if (!PREEMPT_EN && hinted[x] && clk_en_o[x]) begin
+        fail($sformatf("o2 %s: hint raised the clock of module %0d without the preemptive path",
+                       name, x));
+      end
+    end
+  end
+
+  if (PREEMPT_EN) begin
+    $display("  o2 %s: hints in %0d to %0d, module %0d rose %0d (expected %0d), module %0d rose %0d (expected %0d)",
+             name, t + first_offset, t, O2Registered, rise_b, t + 2, a, rise_a, t + expected_a);
+    figure($sformatf("o2_%s_rise_registered", name), rise_b - t, "cycles after t");
+    figure($sformatf("o2_%s_rise_hinted", name), rise_a - t, "cycles after t");
+    if (rise_b != t + 2) fail($sformatf("o2 %s: module %0d rose in %0d, expected %0d", name,
+                                        O2Registered, rise_b, t + 2));
+    if (rise_a != t + expected_a) fail($sformatf("o2 %s: module %0d rose in %0d, expected %0d",
+                                                 name, a, rise_a, t + expected_a));
+  end else begin
+    $display("  o2 %s without the preemptive path: hints in %0d to %0d raised no clock", name,
+             t + first_offset, t);
+    figure($sformatf("o2_%s_hints_ignored", name), $countones(hinted), "hinted modules, none woke");
+  end
+  figure($sformatf("o2_%s_domain_step_worst", name), monitor.worst_step_up[O2Domain],
+         "largest step up in the domain so far");
+  figure($sformatf("o2_%s_domain_window_worst", name), monitor.worst_window_up[O2Domain],
+         "largest window up in the domain so far");
+  drain(400);
+  ticks(20);
+endtask
+
+task automatic test_o2_bypass_and_request();
+  if (SETUP != SetupDefault && SETUP != SetupTest) begin
+    fail("o2_bypass_and_request needs the default weights in domains 4 and 5");
+  end
+  cycle_limit = 5000;
+  reset_for(3);
+  ticks(30);
+  o2_case(1'b0);
+  o2_case(1'b1);
+  report_figures();
+endtask

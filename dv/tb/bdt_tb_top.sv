@@ -659,6 +659,7 @@ module bdt_tb_top
   `BDT_TEST("v1_alternate_acceptance", test_v1_alternate_acceptance)
   `BDT_TEST("idle_thresholds", test_idle_thresholds)
   `BDT_TEST("hint_wake_latency", test_hint_wake_latency)
+  `BDT_TEST("o2_bypass_and_request", test_o2_bypass_and_request)
   `BDT_TEST("prog_walk", test_prog_walk)
   `BDT_TEST("l5_walk_back", test_l5_walk_back)
   `BDT_TEST("prog_reversal_on", test_prog_reversal_on)
