@@ -35,6 +35,8 @@ package bdt_model_pkg;
     // Sequencer of each module that steps per sub-entry, null for the others
     bdt_prog_model    sequencer    [MaxModules];
     int               sequencer_row[MaxModules];
+    // Sub-entry count of each row in the active configuration (sub_count_i)
+    int unsigned      sub_count_active [MaxProgressive];
 
     // Gating state, wake latches and request register
     gate_state_e               state        [MaxModules];
@@ -146,6 +148,9 @@ package bdt_model_pkg;
       for (int unsigned m = 0; m < MaxModules; m++) begin
         if (sequencer[m] != null) sequencer[m].reset();
       end
+      for (int unsigned p = 0; p < MaxProgressive; p++) begin
+        sub_count_active[p] = (p < num_progressive) ? int'(progressive_map[p].sub_count) : 0;
+      end
       adm.reset();
       adm.set_config(active_cfg.domain, active_cfg.global_cfg.aging_threshold);
     endfunction
@@ -213,6 +218,12 @@ package bdt_model_pkg;
 
     function bit freeze_of(input int unsigned domain);
       return droop_en && domain < num_domains && droop[domain].freeze();
+    endfunction
+
+    // Active sub-entry count of a row, as the swap of a commit sets it. The
+    // sequencer sees it from the next cycle on.
+    function void set_sub_count(input int unsigned row, input int unsigned count);
+      if (row < MaxProgressive) sub_count_active[row] = count;
     endfunction
 
     function bit flagged(input int unsigned m);
@@ -284,6 +295,7 @@ package bdt_model_pkg;
         off_registered = req[m].valid && (req[m].dir == DirOff);
 
         if (sequencer[m] != null) begin
+          sequencer[m].count_input = sub_count_active[sequencer_row[m]];
           next_req[m] = sequencer[m].evaluate(cycle, grant[m], grant_on[m], in_flight[m], req[m],
                                               wake, idle[m],
                                               int'(active_cfg.module_cfg[m].settle));

@@ -10,39 +10,50 @@ package bdt_prog_model_pkg;
   // Progressive module
   // ==========================================================================
 
-  // Gating state, sequence position, settle count and wake latch of one module
-  // that steps per sub-entry. A count of 1 reduces to a module that gates whole.
+  // Gating state, sequence position, effective count, settle count and wake latch
+  // of one module that steps per sub-entry. The wired count is the number of
+  // sub-clocks of its row; the effective count is the number of steps of a walk,
+  // and its last step switches every upper sub-clock. A count of 1 reduces to a
+  // module that gates whole.
   class bdt_prog_model;
 
     int unsigned module_id;
-    int unsigned sub_count;
+    int unsigned wired_count;
+
+    // Count input of the current cycle, from the active configuration
+    int unsigned count_input;
 
     // Registered state
     gate_state_e state;
     int unsigned position;
+    int unsigned sub_count;
     int unsigned settle_count;
     bit          wake_latch;
 
     // Next state of the last evaluated cycle
     gate_state_e next_state;
     int unsigned next_position;
+    int unsigned next_count;
     int unsigned next_settle;
     bit          next_latch;
     request_t    next_req;
+    bit          fully_off;
 
     // Steps seen since reset, for tests
     int unsigned on_steps;
     int unsigned off_steps;
     int unsigned reversals_up;
     int unsigned reversals_down;
+    int unsigned count_loads;
 
     int unsigned errors;
     string       first_error;
 
-    function new(input int unsigned module_id, input int unsigned sub_count);
-      this.module_id = module_id;
-      this.sub_count = sub_count;
-      errors         = 0;
+    function new(input int unsigned module_id, input int unsigned wired_count);
+      this.module_id   = module_id;
+      this.wired_count = wired_count;
+      count_input      = wired_count;
+      errors           = 0;
       first_error    = "";
       reset();
     endfunction
@@ -50,6 +61,10 @@ package bdt_prog_model_pkg;
     function void reset();
       state          = GateOff;
       position       = 0;
+      sub_count      = wired_count;
+      next_count     = wired_count;
+      fully_off      = 1'b1;
+      count_loads    = 0;
       settle_count   = 0;
       wake_latch     = 1'b0;
       next_state     = GateOff;
@@ -80,11 +95,15 @@ package bdt_prog_model_pkg;
       return state == GateOn;
     endfunction
 
+    // Steps below the last switch one sub-clock each; the last step switches the
+    // sub-clocks from count - 1 to the wired count together.
     function logic [MaxSubEntries-1:0] sub_clk_en();
       logic [MaxSubEntries-1:0] value;
       value = '0;
       for (int unsigned k = 0; k < MaxSubEntries; k++) begin
-        value[k] = (k < sub_count) && (position > k);
+        if (k >= wired_count) continue;
+        if (k + 1 < sub_count) value[k] = (position > k);
+        else value[k] = (position == sub_count) && (position != 0);
       end
       return value;
     endfunction
@@ -115,8 +134,20 @@ package bdt_prog_model_pkg;
 
       next_state    = state;
       next_position = position;
+      next_count    = sub_count;
       next_settle   = settle_count;
       next_latch    = wake_latch;
+
+      // Effective count, loaded only while the module is fully off
+      if (count_input < 1 || count_input > wired_count) begin
+        note_error($sformatf("cycle %0d: count input %0d of module %0d outside 1 to %0d", cycle,
+                             count_input, module_id, wired_count));
+      end
+      fully_off = (state == GateOff) && !req.valid && !in_flight;
+      if (fully_off && count_input >= 1 && count_input <= wired_count) begin
+        if (count_input != sub_count) count_loads++;
+        next_count = count_input;
+      end
 
       // Grants that the admission engine may give
       if (on_grant && !(state == GateOff || (state == GateWaking && position < sub_count))) begin
@@ -200,6 +231,7 @@ package bdt_prog_model_pkg;
     function void commit();
       state        = next_state;
       position     = next_position;
+      sub_count    = next_count;
       settle_count = next_settle;
       wake_latch   = next_latch;
     endfunction
