@@ -79,7 +79,9 @@ The table lists the findings of the first review.
        removes the second case (Sections 10.3 and 10.6, and case R2 below).
      - top_prog / l5_walk_back; top_prog / prog_reversal_on and
        prog_reversal_off; assertions ``ReturnOnOnlyWhenFull`` and
-       ``AvailableOnlyWhenFull`` of ``bdt_gate_fsm``
+       ``AvailableOnlyWhenFull`` of ``bdt_gate_fsm``; for a lower count
+       committed while the module is on, top_prog / l5_commit_count, written
+       but not yet in the regression
    * - L6
      - Reset drops every clock enable in one cycle. A fallback that takes
        effect one cycle after S1 accepted a step lets that step exceed the
@@ -146,7 +148,10 @@ The table lists the findings of the first review.
      - Bypass only while the domain's slice of the request register is empty
        and nothing of it is accepted. The bypassed step enters the exact S2
        step of the next cycle like any other grant (Section 7.6).
-     - adm_formal / o2_bypass_and_request
+     - adm_formal / o2_bypass_and_request; top / o2_bypass_and_request,
+       per-cycle and window variants in domain 4 with the port budget
+       checker; top_reduced / o2_bypass_and_request, where the hints are
+       ignored
    * - O3
      - M's OFF is registered in s and demand arrives in s while S1 accepts
        the OFF. M returns to ON, available rises in s+1, and clock and
@@ -204,8 +209,12 @@ The table lists the cases found by reading the plan a second time.
      - high
      - The sub-entry count of each progressive module is a build-time
        constant and not part of the configuration (Section 10.1).
-     - No configuration field holds a count; ``bdt_avail`` checks the map at
-       elaboration (``make lint``, ``make elab``)
+     - ``bdt_avail`` checks the map at elaboration (``make lint``,
+       ``make elab``). With programmable counts, top_prog / l5_commit_count
+       commits counts under the reset weights, which cover every step, and
+       is not yet in the regression. A weight lowered together with the
+       count while the module is on is outside the budget guarantee and has
+       no test
    * - R3
      - In the reduced build the sub-clock enables are held low, so an L2
        bank becomes available with its sub-clocks stopped, or, read as high,
