@@ -45,9 +45,12 @@ package bdt_tb_check_pkg;
     int unsigned member_domain [MaxModules][MaxModuleDomains];
     int          member_weight [MaxModules][MaxModuleDomains];
 
-    // Row and sub-entry count of each module that steps per sub-entry, or -1
+    // Row and wired sub-entry count of each module that steps per sub-entry, or
+    // -1; its effective count, and the count input of each row
     int          prog_row      [MaxModules];
     int unsigned prog_count    [MaxModules];
+    int unsigned prog_effective[MaxModules];
+    int unsigned prog_input    [MaxProgressive];
 
     // Port history since the last reset release
     longint      cycle;
@@ -199,6 +202,12 @@ package bdt_tb_check_pkg;
       errors++;
     endfunction
 
+    // Active sub-entry count of a row from the swap of a commit on. A module
+    // takes it at the end of a cycle in which it is fully off.
+    function void set_sub_count(input int unsigned row, input int unsigned count);
+      if (row < MaxProgressive) prog_input[row] = count;
+    endfunction
+
     function int unsigned settle_of(input int unsigned m);
       int unsigned settle;
       settle = int'(cfg.module_cfg[m].settle);
@@ -241,6 +250,10 @@ package bdt_tb_check_pkg;
         flagged[m]       = 1'b0;
         access_last[m]   = 1'b0;
         park_last[m]     = 1'b0;
+        prog_effective[m] = prog_count[m];
+      end
+      for (int unsigned p = 0; p < MaxProgressive; p++) begin
+        prog_input[p] = (p < num_progressive) ? int'(progressive_map[p].sub_count) : 0;
       end
       records.delete();
       withdrawals.delete();
@@ -556,6 +569,19 @@ package bdt_tb_check_pkg;
     // Progressive module, one cycle
     // ========================================================================
 
+    // A step registered two cycles before may have been accepted by S1 in the
+    // cycle before and dropped by S2 in the last cycle: some domain of the module
+    // was frozen for S2 and none for S1.
+    function bit off_dropped(input int unsigned m);
+      bit s2_frozen;
+      s2_frozen = 1'b0;
+      for (int unsigned k = 0; k < member_count[m]; k++) begin
+        if (frozen_history[member_domain[m][k]][3]) return 1'b0;
+        if (frozen_history[member_domain[m][k]][2]) s2_frozen = 1'b1;
+      end
+      return s2_frozen;
+    endfunction
+
     // The gating state is decoded from the position and available_o. A walk up
     // that parks leaves the ports unchanged, so the activity monitor terms of
     // Section 6 are tracked to tell WAKING from PARKING. Each sub-entry step is
@@ -570,6 +596,7 @@ package bdt_tb_check_pkg;
                                       inout int                       step [MaxDomains]);
       gate_state_e state;
       int unsigned count;
+      int unsigned wired;
       int unsigned last;
       int unsigned position;
       int unsigned threshold;
@@ -586,16 +613,20 @@ package bdt_tb_check_pkg;
       bit          present;
       bit          reissued;
 
-      count = prog_count[m];
+      count = prog_effective[m];
+      wired = prog_count[m];
       last  = pos_last[m];
 
-      // Position: sub-entries on from 0 upward, nothing at or above the count
+      // Position: steps on from 0 upward. The last step holds the sub-entries from
+      // count - 1 to the wired count, and nothing is on above the wired count.
       position = 0;
-      for (int unsigned k = 0; k < count; k++) if (sub[k]) position++;
+      for (int unsigned k = 0; k + 1 < count; k++) if (sub[k]) position++;
+      if (sub[count-1]) position++;
       for (int unsigned k = 0; k < MaxSubEntries; k++) begin
-        if (sub[k] !== ((k < count) && (k < position))) begin
-          fail($sformatf("sub_clk_en_o[%0d] of module %0d is %b, not %0d sub-entries on from 0",
-                         prog_row[m], m, sub, position));
+        if (sub[k] !== ((k < wired) && ((k + 1 < count) ? (k < position) : (position == count))))
+        begin
+          fail($sformatf("sub_clk_en_o[%0d] of module %0d is %b, not %0d of %0d steps on from 0",
+                         prog_row[m], m, sub, position, count));
           break;
         end
       end
@@ -677,12 +708,15 @@ package bdt_tb_check_pkg;
             state = GateParking;
             if (up) fail($sformatf("module %0d switched sub-entry %0d on while walking down", m,
                                    last));
+            // An OFF that S1 accepted and S2 dropped under a freeze was in flight,
+            // which holds the module in PARKING for that cycle.
             if (!down && (wake_last || latch[m]) && !off_req_last[m]) begin
-              if (position == count) begin
+              if (position < count) begin
+                state = GateWaking;
+              end else if (!(off_req_last2[m] && off_dropped(m))) begin
                 fail($sformatf("module %0d woke in PARKING with every sub-entry on and did not return to ON",
                                m));
               end
-              state = GateWaking;
             end
           end
         endcase
@@ -776,6 +810,17 @@ package bdt_tb_check_pkg;
       limit = int'(cfg.global_cfg.stuck_limit);
       if (limit != 0 && stuck_count[m] >= limit) flagged[m] = 1'b1;
       access_last[m] = access;
+
+      // Count of the next cycle. An OFF module without a registered request is
+      // not in flight either, because an ON in flight keeps its wake latch.
+      if (state == GateOff && !on_req) begin
+        if (prog_input[prog_row[m]] < 1 || prog_input[prog_row[m]] > wired) begin
+          fail($sformatf("count %0d of module %0d outside 1 to %0d", prog_input[prog_row[m]], m,
+                         wired));
+        end else begin
+          prog_effective[m] = prog_input[prog_row[m]];
+        end
+      end
 
       // Registers of the next cycle
       park_last[m]     = idle && !(demand || hinted);
