@@ -658,3 +658,263 @@ task automatic test_prog_reversal_off();
   drain(2000);
   report_figures();
 endtask
+
+// ----------------------------------------------------------------------------
+// l5_commit_count
+// ----------------------------------------------------------------------------
+
+// Design review case L5, second part. L2 bank 61 (row 1, six sub-clocks, domains
+// that admit every step at once) is ON when a commit lowers its count to 3. It
+// must walk down with its old six steps, take the new count only once fully off,
+// and walk up next time in three steps, the last switching sub-clocks 2 to 5
+// together. A count of 1 committed in ON likewise leaves a walk down of three
+// steps and then a single step. A count of 6 committed while OFF acts on the
+// next walk. In every cycle available_o is high only with every wired sub-clock
+// on, and no sub-clock is on while clk_en_o is low. Without the sequencer the
+// row is unused, its field reads zero and the bank gates whole. The commits
+// come while nothing else requests, because the model does not hold admission.
+localparam int unsigned ProgRegCtrl         = 'h004;
+localparam int unsigned ProgRegStatus       = 'h008;
+localparam int unsigned ProgRegCommitResult = 'h00C;
+localparam int unsigned ProgRegSubCount     = 'h070;
+localparam int unsigned ProgCommitRow       = 1;
+
+// One transfer with every strobe set; read data and error are sampled in the
+// access phase.
+task automatic prog_apb(input bit write, input int unsigned address, input logic [31:0] data,
+                        output logic [31:0] read_data, output bit error,
+                        output longint access_cycle);
+  paddr_i    = ApbAddrWidth'(address);
+  pwrite_i   = write;
+  pwdata_i   = write ? data : '0;
+  pstrb_i    = '1;
+  pprot_i    = '0;
+  apb_select = 1'b1;
+  apb_enable = 1'b0;
+  tick();
+  apb_enable = 1'b1;
+  tick();
+  access_cycle = cycle;
+  #1;
+  read_data  = prdata_o;
+  error      = pslverr_o;
+  apb_select = 1'b0;
+  apb_enable = 1'b0;
+endtask
+
+// Invariants of the watched row in the current cycle
+function automatic void commit_row_check(input int unsigned row, input string what);
+  int unsigned m;
+  int unsigned wired;
+  m     = prog_module(row);
+  wired = int'(ProgressiveMap[row].sub_count);
+  for (int unsigned k = 0; k < wired; k++) begin
+    if (available_o[m] && !sub_clk_en_o[row][k]) begin
+      fail($sformatf("%s: available_o[%0d] high with sub-clock %0d off in %0d", what, m, k, cycle));
+    end
+    if (!clk_en_o[m] && sub_clk_en_o[row][k]) begin
+      fail($sformatf("%s: sub-clock %0d of module %0d on with clk_en_o low in %0d", what, k, m,
+                     cycle));
+    end
+  end
+endfunction
+
+// Writes the count of one row, keeping the reset counts of the others, and
+// commits. Nothing may be pending from the commit request to the swap, because
+// the model does not hold admission. Returns the swap cycle.
+task automatic commit_count(input int unsigned row, input int unsigned count, output longint swap);
+  logic [31:0] value;
+  logic [31:0] read_data;
+  bit          error;
+  longint      access_cycle;
+  longint      decision;
+  value = '0;
+  for (int unsigned r = 0; r < NumProgressive; r++) begin
+    value[4*r +: 4] = (r == row) ? 4'(count) : 4'(ProgressiveMap[r].sub_count);
+  end
+  prog_apb(1'b1, ProgRegSubCount, value, read_data, error, access_cycle);
+  if (error) fail($sformatf("l5_commit: SUB_COUNT write refused in %0d", access_cycle));
+  prog_apb(1'b0, ProgRegSubCount, '0, read_data, error, access_cycle);
+  if (PROGRESSIVE_EN && read_data[4*row +: 4] != 4'(count)) begin
+    fail($sformatf("l5_commit: SUB_COUNT reads %h after writing %h", read_data, value));
+  end
+  if (!PROGRESSIVE_EN && read_data != '0) begin
+    fail($sformatf("l5_commit: SUB_COUNT reads %h without the sequencer", read_data));
+  end
+
+  prog_apb(1'b1, ProgRegCtrl, 32'h1, read_data, error, access_cycle);
+  if (error) fail($sformatf("l5_commit: commit request refused in %0d", access_cycle));
+  decision = access_cycle + NumDomains + 2;
+  while (cycle < decision + 1) begin
+    if (model.req != '0 || model.adm.s2_busy()) begin
+      fail($sformatf("l5_commit: a request is pending in %0d during the commit", cycle + 1));
+    end
+    commit_row_check(row, "l5_commit");
+    tick();
+  end
+  // Nothing was accepted in the decision cycle, so the swap is its next cycle
+  // and the sequencer sees the new count from the cycle after it.
+  swap = decision + 1;
+  if (PROGRESSIVE_EN) begin
+    model.set_sub_count(row, count);
+    monitor.set_sub_count(row, count);
+  end
+  prog_apb(1'b0, ProgRegStatus, '0, read_data, error, access_cycle);
+  if (read_data[1:0] != 2'b00) fail($sformatf("l5_commit: STATUS reads %h in %0d", read_data,
+                                              access_cycle));
+  prog_apb(1'b0, ProgRegCommitResult, '0, read_data, error, access_cycle);
+  if (read_data[3:0] != 4'd1) fail($sformatf("l5_commit: COMMIT_RESULT reads %h in %0d",
+                                             read_data, access_cycle));
+  $display("  count %0d committed for row %0d: request %0d, swap %0d", count, row,
+           decision - NumDomains - 2, swap);
+endtask
+
+// Cycles of the sub-clock edges of a row and of available_o
+longint commit_rise [MaxSubEntries][$];
+longint commit_fall [MaxSubEntries][$];
+longint commit_avail[$];
+bit     commit_sub_last [MaxSubEntries];
+bit     commit_avail_last;
+
+function automatic void commit_watch_clear(input int unsigned row);
+  for (int unsigned k = 0; k < MaxSubEntries; k++) begin
+    commit_rise[k].delete();
+    commit_fall[k].delete();
+    commit_sub_last[k] = sub_clk_en_o[row][k];
+  end
+  commit_avail.delete();
+  commit_avail_last = available_o[prog_module(row)];
+endfunction
+
+task automatic commit_tick(input int unsigned row);
+  tick();
+  commit_row_check(row, "l5_commit");
+  for (int unsigned k = 0; k < MaxSubEntries; k++) begin
+    if (sub_clk_en_o[row][k] && !commit_sub_last[k]) commit_rise[k].push_back(cycle);
+    if (!sub_clk_en_o[row][k] && commit_sub_last[k]) commit_fall[k].push_back(cycle);
+    commit_sub_last[k] = sub_clk_en_o[row][k];
+  end
+  if (available_o[prog_module(row)] && !commit_avail_last) commit_avail.push_back(cycle);
+  commit_avail_last = available_o[prog_module(row)];
+endtask
+
+// Step of each sub-clock in a walk of the given count
+function automatic int unsigned commit_step_of(input int unsigned k, input int unsigned count);
+  return (k + 1 < count) ? k : count - 1;
+endfunction
+
+// Every wired sub-clock fell exactly once, at the earliest walk-down timing of
+// the count from idle expiry; returns the number of distinct fall cycles.
+function automatic int unsigned commit_check_falls(input int unsigned row, input int unsigned steps,
+                                                   input longint expiry, input string what);
+  longint      expected;
+  longint      cycles [$];
+  int unsigned step;
+  for (int unsigned k = 0; k < int'(ProgressiveMap[row].sub_count); k++) begin
+    step     = commit_step_of(k, steps);
+    expected = expiry + 4 + 3 * (steps - 1 - step);
+    if (commit_fall[k].size() != 1 || commit_fall[k][0] != expected) begin
+      fail($sformatf("%s: sub-clock %0d of module %0d fell %0d times, first in %0d, expected once in %0d (%0d steps)",
+                     what, k, prog_module(row), commit_fall[k].size(),
+                     (commit_fall[k].size() == 0) ? -1 : commit_fall[k][0], expected, steps));
+    end
+    if (commit_fall[k].size() != 0) begin
+      bit known;
+      known = 1'b0;
+      foreach (cycles[i]) if (cycles[i] == commit_fall[k][0]) known = 1'b1;
+      if (!known) cycles.push_back(commit_fall[k][0]);
+    end
+  end
+  return cycles.size();
+endfunction
+
+// A demand wakes the row, is held to two cycles past available_o, and the row
+// walks down. Every edge is compared with the earliest walk timing of the count
+// in use. With a new count given, it is committed while the module is ON under
+// the held demand, and the walk down must still use the old count.
+task automatic commit_walk(input int unsigned row, input int unsigned count,
+                           input int unsigned new_count, input string what);
+  int unsigned m;
+  int unsigned wired;
+  int unsigned steps;
+  int unsigned down_steps;
+  longint      start;
+  longint      first_grant;
+  longint      release_cycle;
+  longint      expiry;
+  longint      expected;
+  longint      swap;
+  longint      avail_rise;
+  m     = prog_module(row);
+  wired = int'(ProgressiveMap[row].sub_count);
+  steps = PROGRESSIVE_EN ? count : 1;
+
+  commit_watch_clear(row);
+  set_access(m, 1'b1);
+  commit_tick(row);
+  start       = cycle;
+  first_grant = start + int'(ResetConfig.module_cfg[m].deglitch) + 2;
+  while (!available_o[m]) begin
+    commit_tick(row);
+    if (cycle > start + 200) fail($sformatf("%s: module %0d not available", what, m));
+  end
+  commit_tick(row);
+  commit_tick(row);
+
+  for (int unsigned k = 0; k < wired; k++) begin
+    expected = first_grant + 1 + 3 * commit_step_of(k, steps);
+    if (commit_rise[k].size() != 1 || commit_rise[k][0] != expected) begin
+      fail($sformatf("%s: sub-clock %0d of module %0d rose %0d times, first in %0d, expected once in %0d (%0d steps)",
+                     what, k, m, commit_rise[k].size(),
+                     (commit_rise[k].size() == 0) ? -1 : commit_rise[k][0], expected, steps));
+    end
+  end
+  expected = first_grant + 3 * (steps - 1) + 1 + prog_settle(m);
+  if (commit_avail.size() != 1 || commit_avail[0] != expected) begin
+    fail($sformatf("%s: available_o[%0d] rose in %0d, expected %0d", what, m,
+                   (commit_avail.size() == 0) ? -1 : commit_avail[0], expected));
+  end
+  avail_rise = commit_avail[0];
+
+  if (new_count != 0) begin
+    commit_count(row, new_count, swap);
+    commit_tick(row);
+    commit_tick(row);
+    if (!available_o[m]) fail($sformatf("%s: module %0d left ON after the commit", what, m));
+  end
+
+  commit_watch_clear(row);
+  release_cycle = cycle;
+  set_access(m, 1'b0);
+  free_access(m);
+  while (clk_en_o[m] || available_o[m]) begin
+    commit_tick(row);
+    if (cycle > release_cycle + 200) fail($sformatf("%s: module %0d did not walk down", what, m));
+  end
+  expiry = prog_max(release_cycle + prog_threshold(m),
+                    avail_rise + int'(ResetConfig.module_cfg[m].residency));
+  down_steps = commit_check_falls(row, steps, expiry, what);
+  $display("  %s: %0d steps up, first grant %0d, available %0d, idle expiry %0d, %0d steps down, clock off %0d",
+           what, steps, first_grant, avail_rise, expiry, down_steps, commit_fall[0][0]);
+  if (new_count != 0) begin
+    figure($sformatf("l5_commit_steps_down_after_count_%0d", new_count), down_steps,
+           $sformatf("steps of the walk down after a count of %0d was committed in ON", new_count));
+  end
+  for (int unsigned i = 0; i < 8; i++) commit_tick(row);
+endtask
+
+task automatic test_l5_commit_count();
+  longint swap;
+  if (SETUP != SetupProg) fail("l5_commit_count needs the progressive configuration");
+  cycle_limit = 20000;
+  reset_for(3);
+  ticks(30);
+  commit_walk(ProgCommitRow, 6, 3, "reset count 6, count 3 committed in ON");
+  commit_walk(ProgCommitRow, 3, 1, "count 3, count 1 committed in ON");
+  commit_walk(ProgCommitRow, 1, 0, "count 1");
+  commit_count(ProgCommitRow, 6, swap);
+  for (int unsigned i = 0; i < 4; i++) commit_tick(ProgCommitRow);
+  commit_walk(ProgCommitRow, 6, 0, "count 6 committed while OFF");
+  drain(2000);
+  report_figures();
+endtask

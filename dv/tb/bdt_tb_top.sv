@@ -664,6 +664,7 @@ module bdt_tb_top
   `BDT_TEST("l5_walk_back", test_l5_walk_back)
   `BDT_TEST("prog_reversal_on", test_prog_reversal_on)
   `BDT_TEST("prog_reversal_off", test_prog_reversal_off)
+  `BDT_TEST("l5_commit_count", test_l5_commit_count)
 
   `undef BDT_TEST
 
