@@ -918,3 +918,93 @@ task automatic test_l5_commit_count();
   drain(2000);
   report_figures();
 endtask
+
+// ----------------------------------------------------------------------------
+// prog_off_dropped_by_freeze
+// ----------------------------------------------------------------------------
+
+// L2 bank 63 parks from ON with every sub-entry on. S1 accepts its first OFF
+// in t0, a hint wakes it in t0, and a heavy droop in domain 13 freezes S2 in
+// t0 + 1, so the OFF is dropped. The module is in flight in t0 + 1 and stays in
+// PARKING, then returns to ON in t0 + 3 with no sub-entry switched off.
+localparam int unsigned FreezeModule = ModL2Bank0 + 3;
+localparam int unsigned FreezeDomain = 13;
+
+task automatic test_prog_off_dropped_by_freeze();
+  int unsigned m;
+  int unsigned row;
+  longint      start;
+  longint      latency;
+  longint      last_high;
+  longint      t0;
+  longint      back_on;
+  if (SETUP != SetupDefault || !PROGRESSIVE_EN || !DROOP_EN || !PREEMPT_EN) begin
+    fail("prog_off_dropped_by_freeze needs the full build and the default configuration");
+  end
+  cycle_limit = 5000;
+  m   = FreezeModule;
+  row = 3;
+  if (prog_module(row) != m) fail("prog_off_dropped_by_freeze: row 3 is not L2 bank 63");
+  reset_for(3);
+  ticks(30);
+
+  // Cycles from a heavy sensor level to throttle_o
+  sensor_at(FreezeDomain, SensorFixed, HeavyCode);
+  start = cycle + 1;
+  while (throttle_o[FreezeDomain] == ThrottleNone) begin
+    tick();
+    if (cycle > start + 20) fail("prog_off_dropped_by_freeze: no throttle from the heavy level");
+  end
+  latency = cycle - start;
+  sensor_at(FreezeDomain, SensorHealthy, SensorNominal);
+  while (throttle_o[FreezeDomain] != ThrottleNone) begin
+    tick();
+    if (cycle > start + 400) fail("prog_off_dropped_by_freeze: the throttle was not released");
+  end
+  ticks(20);
+
+  // Walk up and park: S1 scans the first OFF in t0 = idle expiry + 2.
+  hold_until_available(m, 2, last_high);
+  t0 = last_high + prog_threshold(m) + 2;
+  while (cycle < t0 - latency - 1) tick();
+  sensor_at(FreezeDomain, SensorFixed, HeavyCode);
+  while (cycle < t0 - 1) tick();
+
+  // The model holds the registered state of t0: the engine's freeze is still
+  // clear for S1, and the droop loop's freeze output of t0 reaches S2 in t0 + 1.
+  if (!(model.sequencer[m].state == GateParking && model.sequencer[m].position == 6 &&
+        model.req[m].valid && model.req[m].dir == DirOff && model.freeze_of(FreezeDomain) &&
+        model.adm.bypass_open(FreezeDomain))) begin
+    fail($sformatf("prog_off_dropped_by_freeze: cycle %0d is not a first OFF scan with the freeze arriving for S2 (state %s, position %0d, freeze %b)",
+                   t0, model.sequencer[m].state.name(), model.sequencer[m].position,
+                   model.freeze_of(FreezeDomain)));
+  end
+  hint_value[m] = 1'b1;
+  tick();
+  hint_value[m] = 1'b0;
+  for (int unsigned k = 0; k < monitor.member_count[m]; k++) begin
+    if (!model.adm.accepted(m, monitor.member_domain[m][k])) begin
+      fail($sformatf("prog_off_dropped_by_freeze: domain %0d did not accept the OFF in %0d",
+                     monitor.member_domain[m][k], t0));
+    end
+  end
+  sensor_at(FreezeDomain, SensorHealthy, SensorNominal);
+
+  back_on = -1;
+  while (cycle < t0 + 12) begin
+    tick();
+    if (prog_position(row) != 6) begin
+      fail($sformatf("prog_off_dropped_by_freeze: %0d sub-entries on in %0d", prog_position(row),
+                     cycle));
+    end
+    if (back_on < 0 && available_o[m]) back_on = cycle;
+  end
+  $display("  OFF accepted and hint in %0d, S2 frozen in %0d (throttle latency %0d): available again in %0d (expected %0d)",
+           t0, t0 + 1, latency, back_on, t0 + 3);
+  figure("off_dropped_back_on", back_on - t0, "cycles from the accepted OFF to available_o");
+  if (back_on != t0 + 3) fail($sformatf("prog_off_dropped_by_freeze: available_o[%0d] rose in %0d, expected %0d",
+                                        m, back_on, t0 + 3));
+  sensors_healthy();
+  drain(2000);
+  report_figures();
+endtask

@@ -665,6 +665,7 @@ module bdt_tb_top
   `BDT_TEST("prog_reversal_on", test_prog_reversal_on)
   `BDT_TEST("prog_reversal_off", test_prog_reversal_off)
   `BDT_TEST("l5_commit_count", test_l5_commit_count)
+  `BDT_TEST("prog_off_dropped_by_freeze", test_prog_off_dropped_by_freeze)
 
   `undef BDT_TEST
 
