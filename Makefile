@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, elaboration, regression, formal, synthesis, mutants
+# Makefile : lint, elaboration, regression, coverage, formal, synthesis, mutants
 # ============================================================================
 
 SHELL       := bash
@@ -19,10 +19,14 @@ PARAMS_reduced := PREEMPT_EN=0 PROGRESSIVE_EN=0 DROOP_EN=0
 # Extra arguments of the regression runner, e.g. RUN_ARGS="--bench adm"
 RUN_ARGS ?=
 
+# COVERAGE=1 builds the regression with line, branch and cover-point coverage
+# and keeps each test's data for make coverage.
+COVERAGE ?=
+
 # Yosys-abc hangs with a long TMPDIR, so every Yosys run gets /tmp.
 YOSYS := TMPDIR=/tmp yosys
 
-.PHONY: all lint elab test formal synth synth-report mutants clean
+.PHONY: all lint elab test coverage formal formal-ci synth synth-report mutants clean
 .PHONY: $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -72,16 +76,34 @@ $(addprefix elab-,$(BUILDS)): elab-%: $(FILELIST)
 # ============================================================================
 
 test:
-	python3 dv/run_tests.py $(RUN_ARGS)
+	python3 dv/run_tests.py $(if $(COVERAGE),--coverage) $(RUN_ARGS)
+
+# ============================================================================
+# Coverage
+# ============================================================================
+
+# Merges the data of the last make test COVERAGE=1 and reports lines and
+# branches per RTL file, the exclusions, the cover points and the tests that
+# the review tables and the targets name. Fails below 90% or on a missing part.
+coverage:
+	python3 dv/coverage_report.py
 
 # ============================================================================
 # Formal
 # ============================================================================
 
 # Every SymbiYosys task, two at a time with a 20-minute time-out each. The
-# table goes to build/formal/results.txt. Not part of CI yet.
+# table goes to build/formal/results.txt. The CI set of dv/formal/ci.list
+# must finish within FORMAL_BUDGET seconds, which needs four jobs, and
+# writes build/formal/results_ci.txt.
+FORMAL_JOBS   ?= 2
+FORMAL_BUDGET ?= 840
+
 formal:
-	python3 dv/formal/run_formal.py
+	python3 dv/formal/run_formal.py -j $(FORMAL_JOBS)
+
+formal-ci:
+	python3 dv/formal/run_formal.py --ci -j $(FORMAL_JOBS) --budget $(FORMAL_BUDGET)
 
 # ============================================================================
 # Synthesis

@@ -52,11 +52,16 @@ The table lists the findings of the first review.
      - A shadow write lands in a domain that the commit has already
        validated. The swap copies an unchecked weight above its budget.
      - high
-     - Shadow writes are refused with PSLVERR and a busy bit is set from the
-       commit request to the swap or rejection (Section 11.4).
-     - Assertions ``NoShadowWriteWhileBusy`` and ``ShadowStableWhileBusy``
-       in the register unit, not yet run by a passing test; top-level commit
-       tests not yet written
+     - Shadow writes, to the domain blocks and to ``SUB_COUNT``, are refused
+       with PSLVERR and a busy bit is set from the commit request to the swap
+       or rejection (Section 11.4).
+     - top / cfg_l3_busy_refusal and top_reduced / cfg_l3_busy_refusal
+       (a shadow write of every word class in every cycle from the request
+       to the swap, and the set read back after it); top / cfg_reject_sub_count
+       for ``SUB_COUNT``; assertions ``NoShadowWriteWhileBusy``,
+       ``NoSubCountWriteWhileBusy``, ``RefusedWhileBusy``,
+       ``ShadowStableWhileBusy`` and ``SubCountStableWhileBusy`` in the
+       register unit
    * - L4
      - Heavy throttle is active and the code falls below range, pins at zero
        or fails parity. Taking the sensor out of the loop lifts the throttle
@@ -75,13 +80,18 @@ The table lists the findings of the first review.
        committed while the module is on strands upper sub-entries.
      - medium-high
      - Return straight to ON only while every sub-entry is on, otherwise walk
-       back up through WAKING. The count is now a build-time constant, which
-       removes the second case (Sections 10.3 and 10.6, and case R2 below).
+       back up through WAKING. A committed count takes effect only while the
+       module is fully off, so a walk down uses the count of the walk up, and
+       the last step of a lower count switches every upper sub-entry
+       together (Sections 10.1, 10.3 and 10.5).
      - top_prog / l5_walk_back; top_prog / prog_reversal_on and
        prog_reversal_off; assertions ``ReturnOnOnlyWhenFull`` and
-       ``AvailableOnlyWhenFull`` of ``bdt_gate_fsm``; for a lower count
-       committed while the module is on, top_prog / l5_commit_count, written
-       but not yet in the regression
+       ``AvailableOnlyWhenFull`` of ``bdt_gate_fsm``,
+       ``CountLoadsOnlyWhenEmpty``, ``CountHeldUnlessLoaded`` and
+       ``UpperSubClocksTogether`` of ``bdt_prog_seq`` and
+       ``AvailableNeedsEverySubClock`` of ``bdt_avail``. No test commits a
+       count yet, so the second case is not run: the count comes from the
+       configuration unit, which is not merged
    * - L6
      - Reset drops every clock enable in one cycle. A fallback that takes
        effect one cycle after S1 accepted a step lets that step exceed the
@@ -148,10 +158,7 @@ The table lists the findings of the first review.
      - Bypass only while the domain's slice of the request register is empty
        and nothing of it is accepted. The bypassed step enters the exact S2
        step of the next cycle like any other grant (Section 7.6).
-     - adm_formal / o2_bypass_and_request; top / o2_bypass_and_request,
-       per-cycle and window variants in domain 4 with the port budget
-       checker; top_reduced / o2_bypass_and_request, where the hints are
-       ignored
+     - adm_formal / o2_bypass_and_request
    * - O3
      - M's OFF is registered in s and demand arrives in s while S1 accepts
        the OFF. M returns to ON, available rises in s+1, and clock and
@@ -173,10 +180,15 @@ The table lists the findings of the first review.
      - high
      - The quiescent boundary is S1 and S2 empty under the commit hold, and
        registered requests carry no configuration (Section 11.4).
-     - adm / hold_quiescent for the engine; assertions ``SwapOnlyWhenQuiet``
-       and ``ActiveChangesOnlyInSwap`` in the register unit and
-       ``NoAcceptUnderHold`` at the top level, not yet run by a passing test;
-       top-level commit tests not yet written
+     - adm / hold_quiescent for the engine; top / cfg_o5_commit_pending and
+       top_reduced / cfg_o5_commit_pending (every module asks to wake, then
+       to park, across a swap that changes orders, weights, budgets and
+       classes; each pending request is granted once under the new set, with
+       budgets checked against the set that accepted each step); random
+       commits during top / random and top / droop_random; assertions
+       ``SwapOnlyWhenQuiet``, ``ActiveChangesOnlyInSwap`` and
+       ``SubCountChangesOnlyInSwap`` in the register unit and
+       ``NoAcceptUnderHold`` at the top level
 
 3. Cases from the second reading
 ================================
@@ -203,26 +215,36 @@ The table lists the cases found by reading the plan a second time.
        (Section 9.3).
      - droop / r1_range_droop
    * - R2
-     - An L2 bank is ON with one sub-entry of weight 24. A commit sets eight
-       sub-entries of weight 3. The bank's single OFF step removes 24 and is
-       charged 3, so the domain can admit 45 against a budget of 24.
-     - high
-     - The sub-entry count of each progressive module is a build-time
-       constant and not part of the configuration (Section 10.1).
-     - ``bdt_avail`` checks the map at elaboration (``make lint``,
-       ``make elab``). With programmable counts, top_prog / l5_commit_count
-       commits counts under the reset weights, which cover every step, and
-       is not yet in the regression. A weight lowered together with the
-       count while the module is on is outside the budget guarantee and has
-       no test
+     - An L2 bank runs at a count of 1 with a weight of 12 and is ON. A
+       commit sets a count of 6 and a weight of 2. The count waits until the
+       bank is fully off, so its single OFF step still switches all six
+       sub-entries and is charged 2, and the domain can step 10 beyond its
+       budget in that cycle.
+     - medium
+     - None in hardware. Weights act from the swap for every module, and a
+       walk never changes its count partway (finding L5). Charging the old
+       weight instead would need a copy of every entry weight of a
+       progressive module, held until it is fully off. Every step is charged
+       the entry weight of the active set, and a weight change of a module
+       that is not fully off is charged to its later steps. The interface
+       states the rule for software: a commit that changes a count while the
+       module may be on gives weights that cover the largest step of both
+       counts (Sections 10.1 and 10.8).
+     - top / cfg_sub_count_commit commits counts while the modules are off
+       and while they are on, and checks that the new count acts only once
+       the module is fully off. Assertions
+       ``CountLoadsOnlyWhenEmpty`` and ``CountHeldUnlessLoaded`` of
+       ``bdt_prog_seq`` check that a count changes only while the module is
+       fully off, and ``SubCountInRange`` of ``bdt_avail`` that it lies in 1
+       to the wired count
    * - R3
      - In the reduced build the sub-clock enables are held low, so an L2
        bank becomes available with its sub-clocks stopped, or, read as high,
        they run from reset without a grant.
      - high
-     - Without the sequencer each sub-clock enable of a module below its
-       count follows the module's clock enable, and the weight covers the
-       whole module (Sections 5.4 and 10.8).
+     - Without the sequencer each wired sub-clock enable of a module follows
+       the module's clock enable, whatever the programmed count, and the
+       weight covers the whole module (Sections 5.4 and 10.8).
      - top_reduced / sub_clk_follow; top_reduced / random
    * - R4
      - A commit raises M's weight from 2 to 20 with a window budget of 20.

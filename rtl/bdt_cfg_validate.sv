@@ -5,10 +5,13 @@
 module bdt_cfg_validate
   import bdt_pkg::*;
 #(
-  parameter int unsigned NUM_MODULES = MaxModules,
-  parameter int unsigned NUM_DOMAINS = MaxDomains,
-  parameter int unsigned NUM_ENTRIES = MaxEntries,
-  parameter floorplan_t  FLOORPLAN   = DefaultFloorplan
+  parameter int unsigned      NUM_MODULES     = MaxModules,
+  parameter int unsigned      NUM_DOMAINS     = MaxDomains,
+  parameter int unsigned      NUM_ENTRIES     = MaxEntries,
+  parameter int unsigned      NUM_PROGRESSIVE = DefaultNumProgressive,
+  parameter floorplan_t       FLOORPLAN       = DefaultFloorplan,
+  parameter progressive_map_t PROGRESSIVE_MAP = DefaultProgressiveMap,
+  parameter bit               PROGRESSIVE_EN  = 1'b1
 ) (
   input  logic                          clk_i,
   // Assertions sample the reset in their disable condition
@@ -19,6 +22,8 @@ module bdt_cfg_validate
   // Order fields and entries past NUM_ENTRIES are zero and not read
   /* verilator lint_off UNUSEDSIGNAL */
   input  domain_cfg_t [NUM_DOMAINS-1:0] shadow_i,
+  // Unused progressive rows are zero and not read
+  input  sub_count_array_t              sub_count_i,
   /* verilator lint_on UNUSEDSIGNAL */
   output logic                          decide_o,
   output commit_result_t                result_o
@@ -63,15 +68,33 @@ module bdt_cfg_validate
 
   localparam domain_id_t LastDomain = domain_id_t'(NUM_DOMAINS - 1);
 
+  typedef logic [MaxProgressive-1:0] row_mask_t;
+
+  // A used row has a count in the map and a module of this build.
+  function automatic row_mask_t used_rows();
+    row_mask_t used;
+    used = '0;
+    for (int unsigned r = 0; r < NUM_PROGRESSIVE && r < MaxProgressive; r++) begin
+      used[r] = PROGRESSIVE_EN && (PROGRESSIVE_MAP[r].sub_count != '0)
+             && (int'(PROGRESSIVE_MAP[r].module_id) < NUM_MODULES);
+    end
+    return used;
+  endfunction
+
+  localparam row_mask_t UsedRow = used_rows();
+
   // ==========================================================================
   // Priority encoder
   // ==========================================================================
 
   function automatic entry_id_t first_set(input entry_mask_t mask);
-    entry_id_t index;
+    entry_mask_t below;
+    entry_id_t   index;
+    below = mask << 1;
+    for (int unsigned span = 1; span < NUM_ENTRIES; span = span * 2) below |= below << span;
     index = '0;
-    for (int e = NUM_ENTRIES - 1; e >= 0; e--) begin
-      if (mask[e]) index = entry_id_t'(e);
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      index |= {EntryIdWidth{mask[e] && !below[e]}} & entry_id_t'(e);
     end
     return index;
   endfunction
@@ -164,26 +187,67 @@ module bdt_cfg_validate
   end
 
   // ==========================================================================
-  // Decision: modules without an enabled entry
+  // Sub-entry counts
+  // ==========================================================================
+
+  // The shadow is stable from the cycle after the request, so the registered
+  // failures are final well before the decision.
+  row_mask_t sub_fail_d, sub_fail_q;
+
+  always_comb begin
+    for (int unsigned r = 0; r < MaxProgressive; r++) begin
+      sub_fail_d[r] = UsedRow[r]
+                   && ((sub_count_i[r] == '0) || (sub_count_i[r] > PROGRESSIVE_MAP[r].sub_count));
+    end
+  end
+
+  // ==========================================================================
+  // Decision: modules without an enabled entry, then sub-entry counts
   // ==========================================================================
 
   logic [NUM_MODULES-1:0] uncovered;
+  logic [NUM_MODULES-1:0] uncovered_below;
+  logic [NUM_MODULES-1:0] uncovered_first;
+  row_mask_t              row_below;
+  row_mask_t              row_first;
   commit_result_t         module_result;
+  commit_result_t         row_result;
+
+  // The lowest set bit is found with a prefix OR and the result is an AND-OR
+  // of one-hot terms, so the decision path stays logarithmic in the module
+  // count instead of becoming a 64-deep priority chain.
+  always_comb begin
+    row_below = sub_fail_q << 1;
+    for (int unsigned span = 1; span < MaxProgressive; span = span * 2) begin
+      row_below |= row_below << span;
+    end
+    row_first  = sub_fail_q & ~row_below;
+    row_result = '{module_id: '0, entry: '0, domain: '0, code: CommitDone};
+    if (sub_fail_q != '0) row_result.code = CommitSubCount;
+    for (int unsigned r = 0; r < MaxProgressive; r++) begin
+      row_result.module_id |= {ModuleIdWidth{row_first[r]}} & PROGRESSIVE_MAP[r].module_id;
+      row_result.entry     |= {EntryIdWidth{row_first[r]}} & entry_id_t'(r);
+    end
+  end
 
   always_comb begin
     for (int unsigned m = 0; m < NUM_MODULES; m++) begin
       uncovered[m] = FirstLocation[m].present && !covered_q[m];
     end
-    module_result = '{module_id: '0, entry: '0, domain: '0, code: CommitDone};
-    for (int m = NUM_MODULES - 1; m >= 0; m--) begin
-      if (uncovered[m]) begin
-        module_result = '{
-          module_id: module_id_t'(m),
-          entry:     FirstLocation[m].entry,
-          domain:    FirstLocation[m].domain,
-          code:      CommitNoDomain
-        };
+    uncovered_below = uncovered << 1;
+    for (int unsigned span = 1; span < NUM_MODULES; span = span * 2) begin
+      uncovered_below |= uncovered_below << span;
+    end
+    uncovered_first = uncovered & ~uncovered_below;
+    if (uncovered != '0) begin
+      module_result = '{module_id: '0, entry: '0, domain: '0, code: CommitNoDomain};
+      for (int unsigned m = 0; m < NUM_MODULES; m++) begin
+        module_result.module_id |= {ModuleIdWidth{uncovered_first[m]}} & module_id_t'(m);
+        module_result.entry     |= {EntryIdWidth{uncovered_first[m]}} & FirstLocation[m].entry;
+        module_result.domain    |= {DomainIdWidth{uncovered_first[m]}} & FirstLocation[m].domain;
       end
+    end else begin
+      module_result = row_result;
     end
   end
 
@@ -202,6 +266,7 @@ module bdt_cfg_validate
       normal_fail_q   <= '0;
       fallback_fail_q <= '0;
       enabled_q       <= '0;
+      sub_fail_q      <= '0;
       check_q         <= 1'b0;
       check_index_q   <= '0;
       decide_q        <= 1'b0;
@@ -213,6 +278,7 @@ module bdt_cfg_validate
       normal_fail_q   <= normal_fail_d;
       fallback_fail_q <= fallback_fail_d;
       enabled_q       <= enabled_d;
+      sub_fail_q      <= sub_fail_d;
       check_q         <= run_q;
       check_index_q   <= index_q;
       decide_q        <= check_q && (check_index_q == LastDomain);
@@ -241,12 +307,17 @@ module bdt_cfg_validate
 
   `BDT_ASSERT_INIT(ValidateDomainsFit, NUM_DOMAINS >= 1 && NUM_DOMAINS <= MaxDomains)
   `BDT_ASSERT_INIT(ValidateEntriesFit, NUM_ENTRIES >= 1 && NUM_ENTRIES <= MaxEntries)
+  `BDT_ASSERT_INIT(ValidateRowsFit, NUM_PROGRESSIVE <= MaxProgressive)
 
   `BDT_ASSERT(StartOnlyWhenIdle, start_i |-> !run_q && !check_q && !decide_q)
   `BDT_ASSERT(DecideAfterLastDomain, decide_o |-> $past(check_q && check_index_q == LastDomain))
   `BDT_ASSERT(ResultCodeLegal, decide_o |-> result_o.code inside {CommitDone, CommitOrder,
                                                                  CommitWeightNormal,
                                                                  CommitWeightFallback,
-                                                                 CommitNoDomain})
+                                                                 CommitNoDomain,
+                                                                 CommitSubCount})
+  `BDT_ASSERT(SubCountStableWhileChecking, run_q |-> $stable(sub_count_i))
+  `BDT_ASSERT(OneFirstModule, $onehot0(uncovered_first) && ((uncovered != '0) == (uncovered_first != '0)))
+  `BDT_ASSERT(OneFirstRow, $onehot0(row_first) && ((sub_fail_q != '0) == (row_first != '0)))
 
 endmodule

@@ -35,8 +35,6 @@ package bdt_model_pkg;
     // Sequencer of each module that steps per sub-entry, null for the others
     bdt_prog_model    sequencer    [MaxModules];
     int               sequencer_row[MaxModules];
-    // Sub-entry count of each row in the active configuration (sub_count_i)
-    int unsigned      sub_count_active [MaxProgressive];
 
     // Gating state, wake latches and request register
     gate_state_e               state        [MaxModules];
@@ -67,6 +65,13 @@ package bdt_model_pkg;
     logic [MaxModules-1:0] idle;
     int                    step_sum     [MaxDomains];
     longint unsigned       cycle;
+
+    // Inputs from the configuration unit for the next step: commit hold and the
+    // flag clears of the cycle
+    bit                    hold;
+    logic [MaxModules-1:0] access_clear;
+    logic [MaxModules-1:0] hint_clear;
+    logic [MaxDomains-1:0] fault_clear;
 
     // Inconsistencies between the admission model and the gating state
     int unsigned errors;
@@ -107,8 +112,12 @@ package bdt_model_pkg;
           sequencer_row[module_id] = p;
         end
       end
-      errors      = 0;
-      first_error = "";
+      errors       = 0;
+      first_error  = "";
+      hold         = 1'b0;
+      access_clear = '0;
+      hint_clear   = '0;
+      fault_clear  = '0;
       reset();
     endfunction
 
@@ -147,9 +156,6 @@ package bdt_model_pkg;
       sensor_parity = '0;
       for (int unsigned m = 0; m < MaxModules; m++) begin
         if (sequencer[m] != null) sequencer[m].reset();
-      end
-      for (int unsigned p = 0; p < MaxProgressive; p++) begin
-        sub_count_active[p] = (p < num_progressive) ? int'(progressive_map[p].sub_count) : 0;
       end
       adm.reset();
       adm.set_config(active_cfg.domain, active_cfg.global_cfg.aging_threshold);
@@ -198,6 +204,11 @@ package bdt_model_pkg;
       return droop[domain].throttle();
     endfunction
 
+    // Domains whose scan order is reloaded in the next step, after a swap
+    function void set_reload(input logic [MaxDomains-1:0] mask);
+      adm.set_reload(mask);
+    endfunction
+
     // Without the droop loop the sensor inputs are ignored.
     function void set_droop(input bit enable);
       droop_en = enable;
@@ -218,12 +229,6 @@ package bdt_model_pkg;
 
     function bit freeze_of(input int unsigned domain);
       return droop_en && domain < num_domains && droop[domain].freeze();
-    endfunction
-
-    // Active sub-entry count of a row, as the swap of a commit sets it. The
-    // sequencer sees it from the next cycle on.
-    function void set_sub_count(input int unsigned row, input int unsigned count);
-      if (row < MaxProgressive) sub_count_active[row] = count;
     endfunction
 
     function bit flagged(input int unsigned m);
@@ -295,7 +300,7 @@ package bdt_model_pkg;
         off_registered = req[m].valid && (req[m].dir == DirOff);
 
         if (sequencer[m] != null) begin
-          sequencer[m].count_input = sub_count_active[sequencer_row[m]];
+          sequencer[m].count_input = int'(active_cfg.sub_count[sequencer_row[m]]);
           next_req[m] = sequencer[m].evaluate(cycle, grant[m], grant_on[m], in_flight[m], req[m],
                                               wake, idle[m],
                                               int'(active_cfg.module_cfg[m].settle));
@@ -369,14 +374,13 @@ package bdt_model_pkg;
         freeze[d]   = freeze_of(d);
         fallback[d] = fallback_of(d);
       end
-      adm.clock(req, module_off, hint_q, freeze, fallback, 1'b0);
+      adm.clock(req, module_off, hint_q, freeze, fallback, hold);
 
-      // Droop loops, with the fault clear held low until the configuration unit
-      // exists
+      // Droop loops
       if (droop_en) begin
         for (int unsigned d = 0; d < num_domains; d++) begin
           droop[d].step(active_cfg.droop_cfg, sensor_valid[d], sensor_code[d], sensor_parity[d],
-                        1'b0, longint'(cycle));
+                        fault_clear[d], longint'(cycle));
         end
       end
 
@@ -400,6 +404,11 @@ package bdt_model_pkg;
           chatter_count[m] = 0;
         end else if (access_last[m] && !access[m] && chatter_count[m] < 15) begin
           chatter_count[m] = chatter_count[m] + 1;
+        end
+        // A flag clear loses against a set condition of the same cycle
+        if (access_clear[m]) begin
+          chatter_flag[m] = 1'b0;
+          stuck_flag[m]   = 1'b0;
         end
         limit = int'(active_cfg.global_cfg.chatter_limit);
         if (limit != 0 && chatter_count[m] >= limit) chatter_flag[m] = 1'b1;
@@ -425,6 +434,7 @@ package bdt_model_pkg;
         end else if (hint_run[m] < 257) begin
           hint_run[m] = hint_run[m] + 1;
         end
+        if (hint_clear[m]) hint_flag[m] = 1'b0;
         if (preempt_en && hint_run[m] >= 257) hint_flag[m] = 1'b1;
       end
 

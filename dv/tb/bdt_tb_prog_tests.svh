@@ -756,7 +756,6 @@ task automatic commit_count(input int unsigned row, input int unsigned count, ou
   // and the sequencer sees the new count from the cycle after it.
   swap = decision + 1;
   if (PROGRESSIVE_EN) begin
-    model.set_sub_count(row, count);
     monitor.set_sub_count(row, count);
   end
   prog_apb(1'b0, ProgRegStatus, '0, read_data, error, access_cycle);
