@@ -300,6 +300,7 @@ package bdt_model_pkg;
         off_registered = req[m].valid && (req[m].dir == DirOff);
 
         if (sequencer[m] != null) begin
+          sequencer[m].count_input = int'(active_cfg.sub_count[sequencer_row[m]]);
           next_req[m] = sequencer[m].evaluate(cycle, grant[m], grant_on[m], in_flight[m], req[m],
                                               wake, idle[m],
                                               int'(active_cfg.module_cfg[m].settle));
