@@ -47,8 +47,6 @@ package bdt_tb_check_pkg;
     bit                pending_valid;
     longint            pending_from;
     domain_cfg_array_t pending_domains;
-    bit                count_pending [MaxModules];
-    int unsigned       count_next    [MaxModules];
 
     // Flag clears of the cycle from the configuration unit
     logic [MaxModules-1:0] access_clear;
@@ -233,14 +231,14 @@ package bdt_tb_check_pkg;
       note_disturbed(request, swap + 1);
     endfunction
 
-    // Committed sub-entry counts, each taken once its module is fully off
+    // Committed sub-entry counts, the count input of each sequenced row from
+    // the swap on; each module takes it once it is fully off
     function void commit_counts(input sub_count_array_t counts);
       int unsigned module_id;
       for (int unsigned p = 0; p < num_progressive; p++) begin
         module_id = int'(progressive_map[p].module_id);
         if (module_id >= num_modules || prog_row[module_id] != int'(p)) continue;
-        count_pending[module_id] = 1'b1;
-        count_next[module_id]    = int'(counts[p]);
+        prog_input[p] = int'(counts[p]);
       end
     endfunction
 
@@ -275,13 +273,6 @@ package bdt_tb_check_pkg;
       pending_valid = 1'b0;
       set_members();
       for (int unsigned m = 0; m < MaxModules; m++) begin
-        count_pending[m] = 1'b0;
-        if (prog_row[m] >= 0) prog_count[m] = int'(progressive_map[prog_row[m]].sub_count);
-        if (prog_row[m] >= 0 && reset_cfg.sub_count[prog_row[m]] != '0) begin
-          prog_count[m] = int'(reset_cfg.sub_count[prog_row[m]]);
-        end
-      end
-      for (int unsigned m = 0; m < MaxModules; m++) begin
         clk_last[m]      = 1'b0;
         avail_last[m]    = 1'b0;
         avail_last2[m]   = 1'b0;
@@ -312,10 +303,15 @@ package bdt_tb_check_pkg;
         flagged[m]       = 1'b0;
         access_last[m]   = 1'b0;
         park_last[m]     = 1'b0;
-        prog_effective[m] = prog_count[m];
       end
       for (int unsigned p = 0; p < MaxProgressive; p++) begin
         prog_input[p] = (p < num_progressive) ? int'(progressive_map[p].sub_count) : 0;
+        if (p < num_progressive && reset_cfg.sub_count[p] != '0) begin
+          prog_input[p] = int'(reset_cfg.sub_count[p]);
+        end
+      end
+      for (int unsigned m = 0; m < MaxModules; m++) begin
+        prog_effective[m] = (prog_row[m] >= 0) ? prog_input[prog_row[m]] : prog_count[m];
       end
       records.delete();
       withdrawals.delete();
@@ -364,12 +360,6 @@ package bdt_tb_check_pkg;
         pending_valid = 1'b0;
         cfg.domain    = pending_domains;
         set_members();
-      end
-      for (int unsigned m = 0; m < num_modules; m++) begin
-        if (count_pending[m] && !pending_valid && pos_last[m] == 0 && state_last[m] == GateOff) begin
-          count_pending[m] = 1'b0;
-          prog_count[m]    = count_next[m];
-        end
       end
       for (int unsigned d = 0; d < MaxDomains; d++) begin
         step[d]    = 0;
