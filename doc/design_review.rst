@@ -158,7 +158,10 @@ The table lists the findings of the first review.
      - Bypass only while the domain's slice of the request register is empty
        and nothing of it is accepted. The bypassed step enters the exact S2
        step of the next cycle like any other grant (Section 7.6).
-     - adm_formal / o2_bypass_and_request
+     - adm_formal / o2_bypass_and_request; top / o2_bypass_and_request,
+       per-cycle and window variants in domain 4 with the port budget
+       checker; top_reduced / o2_bypass_and_request, where the hints are
+       ignored
    * - O3
      - M's OFF is registered in s and demand arrives in s while S1 accepts
        the OFF. M returns to ON, available rises in s+1, and clock and
