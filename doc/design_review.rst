@@ -10,8 +10,7 @@ requirements and working concrete cases through it. Each finding below has a
 failing case that was shown step by step, a severity, the fix taken into the
 specification (the interface document), and the test or run that covers it.
 A second reading of the plan against the requirements added the cases of
-Section 3. A cover marked *not built* names a unit that is not yet part of
-the design; its rule is already in the specification.
+Section 3.
 
 Test names are given as *bench* / *test* and run under ``make test``.
 
@@ -89,9 +88,10 @@ The table lists the findings of the first review.
        ``AvailableOnlyWhenFull`` of ``bdt_gate_fsm``,
        ``CountLoadsOnlyWhenEmpty``, ``CountHeldUnlessLoaded`` and
        ``UpperSubClocksTogether`` of ``bdt_prog_seq`` and
-       ``AvailableNeedsEverySubClock`` of ``bdt_avail``. No test commits a
-       count yet, so the second case is not run: the count comes from the
-       configuration unit, which is not merged
+       ``AvailableNeedsEverySubClock`` of ``bdt_avail``; for the second
+       case, top / cfg_sub_count_commit commits lower counts while the
+       modules are on and checks that each walk keeps its count and the new
+       one acts only once the module is fully off
    * - L6
      - Reset drops every clock enable in one cycle. A fallback that takes
        effect one cycle after S1 accepted a step lets that step exceed the

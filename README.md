@@ -41,13 +41,21 @@ them in the same cycle or by none.
   flagged and masked.
 - Progressive sequencer: the four L2 banks (six sub-entries) and the vector
   register file (four) step one sub-entry per grant, up in ascending and
-  down in descending order, and reverse cleanly partway through.
+  down in descending order, and reverse cleanly partway through. The number
+  of steps is programmable from 1 to the wired count and is taken only while
+  the module is fully off.
 - Droop loop per domain: parity, range, stuck and missing checks, median of
   three, persistence, three throttle levels with hysteresis, freeze of the
   domain's admission, and fallback budgets on a sensor fault.
 - Availability interface: OFF, WAKING, ON and PARKING per module, a
   programmable settle time before `available_o`, and `available_o` low for
   at least three cycles before the clock stops.
+- Configuration and telemetry: APB4 slave with 32-bit data, byte strobes
+  and PSLVERR; shadow queue orders, entry enables, weights, budgets and
+  sub-entry counts validated one domain per cycle and swapped in one cycle
+  at a quiescent boundary; write-one-to-clear flags with interrupt enables;
+  per-domain counters of denied entry-cycles, throttle cycles and peak ramp
+  up and down. `sw/bdt_regs.h` describes the register map.
 - Build parameters `PREEMPT_EN`, `PROGRESSIVE_EN` and `DROOP_EN`. The full
   build and the build with all three at 0 are shipped.
 
@@ -62,10 +70,10 @@ The specification is `doc/interface.rst`, the review of the architecture is
 | Activity monitors | built, tested at the top level and in a unit bench for its mutants |
 | Domain admission engine | built, own testbench and top-level tests |
 | Preemptive wake path | built, tested at the top level and in a unit bench |
-| Progressive sequencer | built, tested at the top level |
+| Progressive sequencer | built, tested at the top level, programmable counts tested through the registers |
 | Droop loop | built, own testbench and top-level tests |
 | Availability interface | built, tested at the top level and in a unit bench of both builds |
-| Configuration and telemetry | not built; the active configuration is `RESET_CONFIG`, every APB transfer ends with `pslverr_o`, and sensor faults hold until reset |
+| Configuration and telemetry | built, tested at the top level in both builds and in a register unit bench |
 
 ## Use
 
@@ -75,8 +83,8 @@ The test command is:
 make lint elab test
 ```
 
-CI runs the test command with `COVERAGE=1`, then `make coverage` and
-`make mutants`.
+CI runs the test command with `COVERAGE=1`, then `make coverage`,
+`make formal-ci` and `make mutants`.
 
 | Target | What it runs |
 |---|---|
@@ -85,7 +93,8 @@ CI runs the test command with `COVERAGE=1`, then `make coverage` and
 | `make test` | every bench and test of `dv/regression.list`, closing with `N passed, N failed`; with `COVERAGE=1` the benches are built with line, branch and cover-point coverage and each test keeps its data |
 | `make coverage` | merges the data of the last `make test COVERAGE=1` and reports lines and branches per RTL file, the exclusions of `dv/coverage_exclusions.list`, every cover point and every test that the review tables and the targets name; fails on a figure under 90% or a cover point never hit unless `dv/coverage_known_misses.list` lists it (printed as KNOWN-MISS), and always on a named test that did not pass, a run of part of the regression or a missing part of the report |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and a timing report at the slow corner |
-| `make formal` | the SymbiYosys tasks of `dv/formal/bdt_formal.sby` at 4 domains and 6 entries, outside CI |
+| `make formal` | every SymbiYosys task of `dv/formal/bdt_formal.sby` at 4 domains and 6 entries, with a 20-minute time-out each, outside CI |
+| `make formal-ci` | the tasks of `dv/formal/ci.list` within a time budget, failing on a failed task or on an undecided one that `dv/formal/known_failures.list` does not list; run by CI |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each built on its own copy and run against its catching test or eqy proof, failing on any row not killed, proved equivalent or waived; run by CI after the test command |
 
 Every bench is built with `--unroll-count 4`, so loops of more than four
