@@ -168,16 +168,18 @@ not been synthesized.
 No layout has been run, so hold and routed timing are not known.
 
 The formal proofs at 4 domains and 6 entries are summarized below
-(`make formal`; details in `doc/formal.rst`).
+(`make formal` and `make formal-ci`; details in `doc/formal.rst`). The
+formal build has one progressive module of three sub-entries, and freeze
+and fallback are free inputs of every domain.
 
 | Property | Result |
 |---|---|
-| Budgets per cycle and per window | not proved: 15 of 17 lemma tasks pass, the scan-sum and engine lemmas are undecided in 20 minutes |
-| No clock enable rises without a grant | proved, unbounded |
-| Available never high while the clock is off or settling | proved, unbounded |
-| No request lost or granted twice | proved, unbounded |
-| Every request granted within 48 cycles, depth 60 | undecided: holds to frame 50, frame 51 does not finish in 20 minutes |
-| Review case B2 | passes at depth 61 in the identity order, first and last shared position and free aging |
+| Budgets per cycle and per window, each step charged against the set S1 used | not proved: the link, order and sum-tree tasks pass, the scan-sum and engine lemmas are undecided in 20 minutes |
+| No clock or sub-clock enable rises without a grant of that step | proved, unbounded |
+| Available never high while a sub-clock is off or the clock is settling | proved, unbounded |
+| No request or step lost or granted twice, reversals included | proved, unbounded, in three tasks |
+| Every request granted within 48 cycles, depth 60 | undecided: held to frame 50 of 61 when last run, before the progressive row and fallback were added; not rerun |
+| Review case B2 | passes at depth 61 in the identity order, first and last shared position and aging |
 
 The power-virus trace (`dv/tests/cases/power_virus_access.hex`) demands and
 releases all 64 modules together, with hints in the full build. The bench
@@ -215,22 +217,25 @@ load, up to 71 mV in domain 4.
 
 Each line is a known issue of the design as it stands, with its reason.
 
-- The configuration and telemetry unit is not built, so the active
-  configuration is `RESET_CONFIG`, every APB transfer ends with
-  `pslverr_o`, `irq_o` is low, sensor faults hold until reset, and there are
-  no telemetry counters or register header.
-- The merged design (admission engine, droop loop and progressive sequencer
-  together) has not been synthesized. The timing figures above are of the
-  admission engine change alone.
 - The budget property and the 48-cycle latency property are not proved at 4
   domains and 6 entries (`dv/formal/known_failures.list`). The latency class
   is stated for aging thresholds up to 39 (interface, Section 7.12), and
   that limit rests on reasoning only, because the task that looks past it is
-  undecided too.
-- top / droop_random seed 3 fails: the port checker reports that
-  progressive module 63 did not return to ON from PARKING while droop
-  freezes and faults act on its domains, and the cause is not yet traced
-  (`dv/known_failures.list`).
+  undecided too. The latency tasks have no progressive row, freeze or
+  fallback, which formal_sim checks in simulation only.
+- top_prog / l5_commit_count fails: after the test's own write of
+  `SUB_COUNT`, the read-back gives the reset counts where the register model
+  expects the written ones. It is not traced, and the test drives the APB
+  pins with a task of its own beside the testbench's driver
+  (`dv/known_failures.list`). top / cfg_sub_count_commit commits counts
+  through the testbench's driver and passes.
+- A progressive module that is OFF with an ON request registered across a
+  commit walks at its old sub-entry count under the new weights, because a
+  count is taken only while nothing is registered. A weight changed while a
+  module is not fully off is charged to its later steps (review case R2,
+  interface Section 10.8); the budget guarantee holds in charged weights.
+- Telemetry saturation is not tested, because a 32-bit counter needs about
+  2^32 cycles and the tests do not force internal state.
 - Row M08 of the mutant table is proved equivalent for a module that gates
   as one entry only. Row M31 changes only flag bits of modules outside the
   build, so it is caught by the register bench of the small build
@@ -239,26 +244,12 @@ Each line is a known issue of the design as it stands, with its reason.
   the availability interface and the APB registers have small unit benches
   of their own, added so that their mutants are caught quickly. The
   availability bench runs the counts of the default progressive map on a
-  build of 12 modules, with every programmed count at its wired value. The
-  register bench checks the register map, reset values, strobes, error
-  responses, flags and their clears, and valid, rejected and refused-write
-  commits, but not the telemetry values or the interrupt output.
-- Coverage has not been measured over the whole regression since the
-  configuration tests were merged. The 31 passing tests of bench top alone
-  give 96.2% of the RTL's lines and 93.4% of its branches
-  (`dv/coverage_report.py` on their data), with `bdt_avail.sv` at 75.0% of
-  its branches, `bdt_cfg_validate.sv` at 86.7% of its lines and
-  `bdt_regs.sv` at 86.5% of its branches, and the covers
-  `WalkReversedDown`, `WalkedUpShort` and `CountChanged` not hit by those
-  tests. Before that merge, 71 of the 106 tests gave 85.1% of lines and
-  84.5% of branches, because no passing test drove the configuration unit.
+  build of 12 modules, with every programmed count at its wired value.
+- COVERAGE_LINE
 - The governed power-virus droop in some domains comes within a few LSB of
   the light threshold in the package-and-die model. The model's parameters
   are illustrative, and the bench drives quiet sensors rather than the
   model's codes, so the droop loop is not exercised by this test.
-- The whole of `.ci/run` has not been timed since the loop option was
-  added. Each of the seven top-level bench variants still compiles its own
-  testbench, in about 4 minutes at two make jobs without coverage and about
-  6 with coverage on a loaded machine, against 20 minutes before.
+- CI_LINE
 - Timing is known only after synthesis, before placement. No layout, hold
   analysis or gate-level simulation has been run.
