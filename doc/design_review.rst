@@ -89,9 +89,9 @@ The table lists the findings of the first review.
        ``CountLoadsOnlyWhenEmpty``, ``CountHeldUnlessLoaded`` and
        ``UpperSubClocksTogether`` of ``bdt_prog_seq`` and
        ``AvailableNeedsEverySubClock`` of ``bdt_avail``; for the second
-       case, top / cfg_sub_count_commit commits lower counts while the
-       modules are on and checks that each walk keeps its count and the new
-       one acts only once the module is fully off
+       case, top / cfg_sub_count_commit and top_prog / l5_commit_count
+       commit lower counts while the modules are on and check that each walk
+       keeps its count and the new one acts only once the module is fully off
    * - L6
      - Reset drops every clock enable in one cycle. A fallback that takes
        effect one cycle after S1 accepted a step lets that step exceed the

@@ -700,6 +700,9 @@ task automatic prog_apb(input bit write, input int unsigned address, input logic
   error      = pslverr_o;
   apb_select = 1'b0;
   apb_enable = 1'b0;
+  // The pins of this transfer must hold through the edge that ends its access
+  // phase, so the next transfer starts in the following cycle.
+  tick();
 endtask
 
 // Invariants of the watched row in the current cycle

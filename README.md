@@ -223,12 +223,6 @@ Each line is a known issue of the design as it stands, with its reason.
   that limit rests on reasoning only, because the task that looks past it is
   undecided too. The latency tasks have no progressive row, freeze or
   fallback, which formal_sim checks in simulation only.
-- top_prog / l5_commit_count fails: after the test's own write of
-  `SUB_COUNT`, the read-back gives the reset counts where the register model
-  expects the written ones. It is not traced, and the test drives the APB
-  pins with a task of its own beside the testbench's driver
-  (`dv/known_failures.list`). top / cfg_sub_count_commit commits counts
-  through the testbench's driver and passes.
 - A progressive module that is OFF with an ON request registered across a
   commit walks at its old sub-entry count under the new weights, because a
   count is taken only while nothing is registered. A weight changed while a
