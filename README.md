@@ -146,6 +146,8 @@ measured each one. Test names are given as bench / test.
 | Last wake of all 64 modules from deep idle | 36 cycles from demand to `clk_en_o` | within the bound of the interface, Section 7.12 | `make test` (top / wake_all_64) |
 | Progressive walk, first grant to `available_o` | 20 cycles for an L2 bank, 14 for the vector register file | as the interface, Section 10.5 | `make test` (top / prog_walk) |
 | Budgets per cycle and per window in every domain | never exceeded in any test | never | `make test` (independent checkers) |
+| Configuration change while transitions are pending | every pending request granted once under the new set, budgets held across the swap, both builds | as review O5 | `make test` (top / cfg_o5_commit_pending, top_reduced / cfg_o5_commit_pending) |
+| Line and branch coverage of the RTL | 99.9% of lines (1,060 of 1,061) and 98.7% of branches (294 of 298) over the 152 tests that passed in that run, after the exclusions of `dv/coverage_exclusions.list`; every cover point hit | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
 | Mutants of all seven units, 30 rows | 21 killed, 3 proved equivalent by eqy, none waived, 6 admission rows not decided because the admission unit bench does not build since the configuration merge; 11 minutes 3 seconds with 2 jobs | every row killed or proved equivalent, at most two waived | `make mutants` (`MUTANT_JOBS=2`) |
 
 The worst setup path of each pipeline group at the slow corner is given
@@ -239,7 +241,12 @@ Each line is a known issue of the design as it stands, with its reason.
   of their own, added so that their mutants are caught quickly. The
   availability bench runs the counts of the default progressive map on a
   build of 12 modules, with every programmed count at its wired value.
-- COVERAGE_LINE
+- Coverage leaves out the constant functions of the package and of the
+  units (tables, masks and elaboration checks that no hardware runs) and one
+  unreachable case arm, each with its reason in `dv/coverage_exclusions.list`.
+  One line of `bdt_regs.sv` (the default arm of the shadow word decode) and
+  one branch each of the activity monitor, preemptive path, telemetry and
+  register unit are not reached.
 - The governed power-virus droop in some domains comes within a few LSB of
   the light threshold in the package-and-die model. The model's parameters
   are illustrative, and the bench drives quiet sensors rather than the
