@@ -192,6 +192,8 @@ module bdt_formal_gates
       // the state that formed it.
       if (PROGRESSIVE) begin
         assert (sub_clk_en[0] inside {8'b0000_0000, 8'b0000_0001, 8'b0000_0011, 8'b0000_0111});
+        assert (u_avail.g_module[ProgModule].g_sequenced.u_sequencer.count_q
+                == sub_count_t'(ProgCount));
         assert (full[ProgModule] == sub_clk_en[0][ProgCount-1]);
         assert ((state[ProgModule] == GateOff) == (sub_clk_en[0] == '0));
         assert (clk_en[ProgModule] == sub_clk_en[0][0]);

@@ -83,8 +83,8 @@ The test command is:
 make lint elab test
 ```
 
-CI runs the test command with `COVERAGE=1`, then `make coverage`,
-`make formal-ci` and `make mutants`.
+CI runs the test command with `COVERAGE=1`, then `make coverage` and
+`make mutants`.
 
 | Target | What it runs |
 |---|---|
@@ -94,7 +94,7 @@ CI runs the test command with `COVERAGE=1`, then `make coverage`,
 | `make coverage` | merges the data of the last `make test COVERAGE=1` and reports lines and branches per RTL file, the exclusions of `dv/coverage_exclusions.list`, every cover point and every test that the review tables and the targets name; fails on a figure under 90% or a cover point never hit unless `dv/coverage_known_misses.list` lists it (printed as KNOWN-MISS), and always on a named test that did not pass, a run of part of the regression or a missing part of the report |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and a timing report at the slow corner |
 | `make formal` | every SymbiYosys task of `dv/formal/bdt_formal.sby` at 4 domains and 6 entries, with a 20-minute time-out each, outside CI |
-| `make formal-ci` | the tasks of `dv/formal/ci.list` within a time budget, failing on a failed task or on an undecided one that `dv/formal/known_failures.list` does not list; run by CI |
+| `make formal-ci` | the tasks of `dv/formal/ci.list` within a time budget, failing on a failed task or on an undecided one that `dv/formal/known_failures.list` does not list; not yet run by CI |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each built on its own copy and run against its catching test or eqy proof, failing on any row not killed, proved equivalent or waived; run by CI after the test command |
 
 Every bench is built with `--unroll-count 4`, so loops of more than four
@@ -133,8 +133,8 @@ measured each one. Test names are given as bench / test.
 
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
-| Clock at the ASAP7 slow corner, before placement | worst setup slack +161 ps at 1876 ps (admission engine with the exact S2 step, before the droop loop and the sequencer were merged) | 533 MHz | `make synth` |
-| Cells and area after synthesis | 124,716 cells, 15,317 um2 (same run) | | `make synth` |
+| Clock at the ASAP7 slow corner, before placement | worst setup slack +215.5 ps at 1876 ps (every unit but the configuration unit, with the droop loop and the sequencer) | 533 MHz | `make synth` |
+| Cells and area after synthesis | 132,351 cells, 16,360 um2 (same run) | | `make synth` |
 | Hinted wake in an idle domain to `clk_en_o` | 2 cycles worst over 219 cases, alone, beside busy neighbours and in parallel | at most 2 cycles | `make test` (top / hint_wake_latency) |
 | Wait of an urgent module shared by two domains that each fit it once but not twice | 25 cycles worst, at the bound of the interface, Section 7.12 | within that bound | `make test` (top_cfg / v1_alternate_acceptance) |
 | Filtered sensor crossing to `throttle_o` | 2 cycles, light and heavy, persistence 1 to 7 | at most 3 cycles | `make test` (droop / latency, top / droop_throttle_latency) |
@@ -152,20 +152,19 @@ measured each one. Test names are given as bench / test.
 
 The worst setup path of each pipeline group at the slow corner is given
 below (`make synth`, before placement, ideal clock, no wire parasitics,
-input and output delays of 20% of the period). The run is of the admission
-engine with the exact S2 step and the reset scan-order copies, before the
-droop loop and the progressive sequencer were merged. The merged design has
-not been synthesized.
+input and output delays of 20% of the period). The run is of every unit but
+the configuration unit, before the configuration unit and the programmable
+sub-entry counts were merged.
 
 | Path group | Worst slack | Start and end |
 |---|---|---|
-| S1 scan to the accept registers | +255 ps | accept register of one domain to an accept register of another |
-| S2 step from accept to accept registers | +255 ps | accept register of one domain to an accept register of another |
-| S2 grant, heads and request formation | +161 ps | S2 direction register to a shared head |
-| Window history | +220 ps | accept register to a suffix extremum |
-| Aging and urgency | +730 ps | request register to the urgency register |
-| Hint bypass from `hint_i` | +1031 ps | `hint_i` to an accept register |
-| Activity monitors | +1121 ps | `hint_i` to a decay counter |
+| S1 scan to the accept registers | +253 ps | registered freeze to an accept register |
+| S2 step from accept to accept registers | +263 ps | accept register to an accept register of the same domain |
+| S2 grant, heads and request formation | +216 ps | registered freeze to a certain head |
+| Window history | +275 ps | registered freeze to a suffix extremum |
+| Aging and urgency | +744 ps | request register to the urgency register |
+| Hint bypass from `hint_i` | +996 ps | `hint_i` to an accept register |
+| Activity monitors | +1186 ps | `access_i` to a chatter flag |
 
 No layout has been run, so hold and routed timing are not known.
 
