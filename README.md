@@ -148,7 +148,7 @@ measured each one. Test names are given as bench / test.
 | Budgets per cycle and per window in every domain | never exceeded in any test | never | `make test` (independent checkers) |
 | Configuration change while transitions are pending | every pending request granted once under the new set, budgets held across the swap, both builds | as review O5 | `make test` (top / cfg_o5_commit_pending, top_reduced / cfg_o5_commit_pending) |
 | Line and branch coverage of the RTL | 99.9% of lines (1,060 of 1,061) and 98.7% of branches (294 of 298) over the 152 tests that passed in that run, after the exclusions of `dv/coverage_exclusions.list`; every cover point hit | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
-| Mutants of all seven units, 30 rows | 21 killed, 3 proved equivalent by eqy, none waived, 6 admission rows not decided because the admission unit bench does not build since the configuration merge; 11 minutes 3 seconds with 2 jobs | every row killed or proved equivalent, at most two waived | `make mutants` (`MUTANT_JOBS=2`) |
+| Mutants of all seven units, 30 rows | 27 killed, 3 proved equivalent by eqy, none waived (the four rows of the register unit whose lines had moved were corrected and rerun alone) | every row killed or proved equivalent, at most two waived | `make mutants` |
 
 The worst setup path of each pipeline group at the slow corner is given
 below (`make synth`, before placement, ideal clock, no wire parasitics,
@@ -250,6 +250,15 @@ Each line is a known issue of the design as it stands, with its reason.
   the light threshold in the package-and-die model. The model's parameters
   are illustrative, and the bench drives quiet sensors rather than the
   model's codes, so the droop loop is not exercised by this test.
-- CI_LINE
+- CI does not yet run the formal proofs. The formal CI set
+  (`make formal-ci`, 24 tasks at four at a time) took 846 s against its
+  840 s budget on the shared machine, and its availability task needed an
+  induction invariant for the sequencer's new count register, which was
+  added afterwards and proves alone in 4 s. The set has not been rerun
+  whole since.
+- CI takes longer than the half hour aimed at. On this 8-core machine, with
+  a synthesis run alongside, `make lint elab test COVERAGE=1` and
+  `make coverage` took 1,324 s together and `make mutants` took 219 s at 8 jobs. The whole of `.ci/run` has not been
+  run in one piece on the tree as landed.
 - Timing is known only after synthesis, before placement. No layout, hold
   analysis or gate-level simulation has been run.
