@@ -256,9 +256,10 @@ Each line is a known issue of the design as it stands, with its reason.
   induction invariant for the sequencer's new count register, which was
   added afterwards and proves alone in 4 s. The set has not been rerun
   whole since.
-- CI takes longer than the half hour aimed at. On this 8-core machine, with
-  a synthesis run alongside, `make lint elab test COVERAGE=1` and
-  `make coverage` took 1,324 s together and `make mutants` took 219 s at 8 jobs. The whole of `.ci/run` has not been
-  run in one piece on the tree as landed.
+- On this 8-core machine, with a synthesis run alongside,
+  `make lint elab test COVERAGE=1` and `make coverage` took 1,324 s together
+  and `make mutants` took 219 s at 8 jobs. The whole of `.ci/run` has not
+  been run in one piece on the tree as landed, and a machine with fewer
+  cores will take longer.
 - Timing is known only after synthesis, before placement. No layout, hold
   analysis or gate-level simulation has been run.
