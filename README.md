@@ -261,5 +261,10 @@ Each line is a known issue of the design as it stands, with its reason.
   and `make mutants` took 219 s at 8 jobs. The whole of `.ci/run` has not
   been run in one piece on the tree as landed, and a machine with fewer
   cores will take longer.
+- The design with the configuration unit has not been synthesized: a
+  `make synth` run was stopped after its technology mapping had run about
+  50 minutes on a loaded machine, where the design before the configuration
+  unit took 26 minutes in all. The timing figures above leave the
+  configuration unit out.
 - Timing is known only after synthesis, before placement. No layout, hold
   analysis or gate-level simulation has been run.
