@@ -66,9 +66,8 @@ module bdt_top
   // The reduced build has no droop loop to configure
   /* verilator lint_off UNUSEDSIGNAL */
   droop_cfg_t                                        droop_cfg;
-  // Sub-entry counts in use; bdt_avail has no input for them yet
-  sub_count_t    [NUM_PROGRESSIVE-1:0]               sub_count;
   /* verilator lint_on UNUSEDSIGNAL */
+  sub_count_t    [NUM_PROGRESSIVE-1:0]               sub_count;
   logic                                              hold;
   logic          [NUM_MODULES-1:0]                   access_flag;
   logic          [NUM_MODULES-1:0]                   access_clear;
