@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/bdt_pkg.sv
+rtl/bdt_tick.sv
 rtl/bdt_activity_monitor.sv
 rtl/bdt_preempt.sv
 rtl/bdt_prog_seq.sv

@@ -18,7 +18,8 @@ module bdt_activity_monitor
   input  module_cfg_t        cfg_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic        [ 3:0] chatter_limit_i,
-  input  logic        [11:0] stuck_limit_i,
+  input  stuck_limit_t       stuck_limit_i,
+  input  logic               stuck_tick_i,
   input  logic               flag_clear_i,
   output logic               demand_o,
   output logic               idle_o,
@@ -35,7 +36,7 @@ module bdt_activity_monitor
   localparam int unsigned RunWidth = 2;
   localparam int unsigned DecayWidth = IdleWidth;
   localparam int unsigned ChatterWidth = 4;
-  localparam int unsigned StuckWidth = 12;
+  localparam int unsigned StuckWidth = StuckLimitWidth;
 
   typedef logic [RunWidth-1:0] run_t;
   typedef logic [DecayWidth-1:0] decay_t;
@@ -125,13 +126,15 @@ module bdt_activity_monitor
   always_comb begin
     stuck_count_d = '0;
     if (access_i) begin
-      stuck_count_d = (stuck_count_q == '1) ? stuck_count_q : stuck_count_q + 1'b1;
+      stuck_count_d = (stuck_tick_i && stuck_count_q != '1) ? stuck_count_q + 1'b1 : stuck_count_q;
     end
   end
 
   // A flag is set by the event that brings its count to the limit. Setting
   // wins over a clear in the same cycle, so no event is lost.
   assign chatter_hit = withdrawn && (chatter_limit_i != '0) && (chatter_count_d >= chatter_limit_i);
+  // The stuck count is in ticks of the shared prescaler, so the flag comes
+  // between limit - 1 and limit tick periods after access rises.
   assign stuck_hit = access_i && (stuck_limit_i != '0) && (stuck_count_d >= stuck_limit_i);
 
   assign chatter_d = chatter_hit || (chatter_q && !flag_clear_i);

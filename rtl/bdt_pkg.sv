@@ -33,6 +33,9 @@ package bdt_pkg;
   localparam int unsigned IdleWidth        = 10;
   localparam int unsigned IdleMin          = 4;
   localparam int unsigned SensorCountWidth = 12;
+  // Stuck access lines are timed in ticks of 2^StuckTickWidth cycles.
+  localparam int unsigned StuckLimitWidth  = 8;
+  localparam int unsigned StuckTickWidth   = 12;
 
   localparam int unsigned ApbAddrWidth     = 12;
   localparam int unsigned ApbDataWidth     = 32;
@@ -41,6 +44,12 @@ package bdt_pkg;
   localparam int unsigned FormalModules    = 11;
   localparam int unsigned FormalDomains    = 4;
   localparam int unsigned FormalEntries    = 6;
+
+  // Layout build: full queues and modules in up to four domains
+  localparam int unsigned LayoutModules     = 19;
+  localparam int unsigned LayoutDomains     = 4;
+  localparam int unsigned LayoutEntries     = 12;
+  localparam int unsigned LayoutProgressive = 2;
 
   // ==========================================================================
   // Basic types
@@ -58,6 +67,7 @@ package bdt_pkg;
   typedef logic [SubCountWidth-1:0]     sub_count_t;
   typedef logic [IdleWidth-1:0]         idle_threshold_t;
   typedef logic [SensorCountWidth-1:0]  sensor_count_t;
+  typedef logic [StuckLimitWidth-1:0]   stuck_limit_t;
 
   typedef enum logic {
     DirOff = 1'b0,
@@ -306,6 +316,48 @@ package bdt_pkg;
   localparam module_map_t FormalModuleMap = formal_module_map();
   localparam floorplan_t  FormalFloorplan = build_floorplan(FormalModuleMap, FormalModules);
 
+  // --------------------------------------------------------------------------
+  // Layout floorplan: 4 domains of 12 entries, 19 modules in 1 to 4 domains
+  // --------------------------------------------------------------------------
+
+  function automatic module_map_t layout_module_map();
+    module_map_t map;
+    map = '0;
+    map[0]  = in_domains(1, 0);
+    map[1]  = in_domains(1, 1);
+    map[2]  = in_domains(1, 2);
+    map[3]  = in_domains(1, 3);
+    map[4]  = in_domains(2, 0, 1);
+    map[5]  = in_domains(2, 1, 2);
+    map[6]  = in_domains(2, 2, 3);
+    map[7]  = in_domains(2, 0, 3);
+    map[8]  = in_domains(3, 0, 1, 2);
+    map[9]  = in_domains(3, 1, 2, 3);
+    map[10] = in_domains(3, 0, 2, 3);
+    map[11] = in_domains(3, 0, 1, 3);
+    map[12] = in_domains(4, 0, 1, 2, 3);
+    map[13] = in_domains(4, 0, 1, 2, 3);
+    map[14] = in_domains(4, 0, 1, 2, 3);
+    map[15] = in_domains(4, 0, 1, 2, 3);
+    map[16] = in_domains(2, 0, 2);
+    map[17] = in_domains(2, 1, 3);
+    map[18] = in_domains(4, 0, 1, 2, 3);
+    return map;
+  endfunction
+
+  localparam module_map_t LayoutModuleMap = layout_module_map();
+  localparam floorplan_t  LayoutFloorplan = build_floorplan(LayoutModuleMap, LayoutModules);
+
+  function automatic progressive_map_t layout_progressive_map();
+    progressive_map_t map;
+    map = '0;
+    map[0] = '{module_id: module_id_t'(15), sub_count: sub_count_t'(6)};
+    map[1] = '{module_id: module_id_t'(18), sub_count: sub_count_t'(4)};
+    return map;
+  endfunction
+
+  localparam progressive_map_t LayoutProgressiveMap = layout_progressive_map();
+
   // ==========================================================================
   // Configuration
   // ==========================================================================
@@ -338,9 +390,9 @@ package bdt_pkg;
   } module_cfg_t;
 
   typedef struct packed {
-    age_t        aging_threshold;
-    logic [3:0]  chatter_limit;
-    logic [11:0] stuck_limit;
+    age_t         aging_threshold;
+    logic [3:0]   chatter_limit;
+    stuck_limit_t stuck_limit;  // ticks of access held high before a stuck flag, 0 off
   } global_cfg_t;
 
   // Sensor settings, shared by every domain. Lower codes mean lower supply.
@@ -355,6 +407,15 @@ package bdt_pkg;
     sensor_count_t stuck_count;      // unchanged valid samples for a stuck fault, 0 off
     sensor_count_t missing_count;    // cycles without a valid sample for a fault, 0 off
   } droop_cfg_t;
+
+  // Count and per-domain weights that a progressive module walks at, in the
+  // order of its domains in the module map
+  typedef struct packed {
+    sub_count_t                        count;
+    weight_t [MaxModuleDomains-1:0]    weight;
+  } prog_effective_t;
+
+  typedef prog_effective_t [MaxProgressive-1:0] prog_effective_array_t;
 
   typedef domain_cfg_t [MaxDomains-1:0]     domain_cfg_array_t;
   typedef module_cfg_t [MaxModules-1:0]     module_cfg_array_t;
@@ -386,7 +447,8 @@ package bdt_pkg;
     CommitWeightNormal   = 4'd3,
     CommitWeightFallback = 4'd4,
     CommitNoDomain       = 4'd5,
-    CommitSubCount       = 4'd6
+    CommitSubCount       = 4'd6,
+    CommitWeightInUse    = 4'd7
   } commit_code_e;
 
   // Entry is a queue position for CommitOrder, a progressive row for
@@ -475,7 +537,7 @@ package bdt_pkg;
   localparam global_cfg_t DefaultGlobalCfg = '{
     aging_threshold: age_t'(16),
     chatter_limit:   4'd4,
-    stuck_limit:     12'd4095
+    stuck_limit:     stuck_limit_t'(128)
   };
 
   // Nominal code near 160; one LSB is about 5 mV in the testbench's sensor model.

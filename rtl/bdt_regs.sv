@@ -444,7 +444,7 @@ module bdt_regs
         WordAging:     global_cfg_d.aging_threshold = low_merged[AgeWidth-1:0];
         WordMonitor: begin
           global_cfg_d.chatter_limit = low_merged[3:0];
-          global_cfg_d.stuck_limit   = low_merged[27:16];
+          global_cfg_d.stuck_limit   = low_merged[16+:StuckLimitWidth];
         end
         default: ;
       endcase
@@ -745,7 +745,7 @@ module bdt_regs
       WordIrqEnable:     low_data = word_t'(irq_enable_q);
       WordAging:         low_data = word_t'(global_cfg_q.aging_threshold);
       WordMonitor: begin
-        low_data = {4'd0, global_cfg_q.stuck_limit, 12'd0, global_cfg_q.chatter_limit};
+        low_data = {8'd0, global_cfg_q.stuck_limit, 12'd0, global_cfg_q.chatter_limit};
       end
       WordAccessFlag0:   low_data = access_flags[31:0];
       WordAccessFlag1:   low_data = access_flags[63:32];

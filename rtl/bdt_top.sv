@@ -112,6 +112,15 @@ module bdt_top
   logic [NUM_MODULES-1:0] idle;
   logic [NUM_MODULES-1:0] chatter;
   logic [NUM_MODULES-1:0] stuck;
+  logic                   stuck_tick;
+
+  bdt_tick #(
+    .WIDTH(StuckTickWidth)
+  ) u_stuck_tick (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .tick_o(stuck_tick)
+  );
 
   for (genvar m = 0; m < NUM_MODULES; m++) begin : g_monitor
     bdt_activity_monitor u_monitor (
@@ -123,6 +132,7 @@ module bdt_top
       .cfg_i          (module_cfg[m]),
       .chatter_limit_i(global_cfg.chatter_limit),
       .stuck_limit_i  (global_cfg.stuck_limit),
+      .stuck_tick_i   (stuck_tick),
       .flag_clear_i   (access_clear[m]),
       .demand_o       (demand[m]),
       .idle_o         (idle[m]),
