@@ -123,6 +123,7 @@ module bdt_activity_monitor
     end
   end
 
+  // Ticks seen while the line stays high, the tick of the rising cycle included
   always_comb begin
     stuck_count_d = '0;
     if (access_i) begin
@@ -130,11 +131,10 @@ module bdt_activity_monitor
     end
   end
 
-  // A flag is set by the event that brings its count to the limit. Setting
-  // wins over a clear in the same cycle, so no event is lost.
+  // Setting wins over a clear in the same cycle, so no event is lost. The
+  // stuck check compares with at least rather than equal, so a limit lowered
+  // below a running count flags the line at once.
   assign chatter_hit = withdrawn && (chatter_limit_i != '0) && (chatter_count_d >= chatter_limit_i);
-  // The stuck count is in ticks of the shared prescaler, so the flag comes
-  // between limit - 1 and limit tick periods after access rises.
   assign stuck_hit = access_i && (stuck_limit_i != '0) && (stuck_count_d >= stuck_limit_i);
 
   assign chatter_d = chatter_hit || (chatter_q && !flag_clear_i);
@@ -174,5 +174,7 @@ module bdt_activity_monitor
   `BDT_ASSERT(DecayHeldWhileFlagged, flagged && !access_i && !reload_i |=> $stable(decay_q))
   `BDT_ASSERT(ChatterClearedWhileAvailable, available_i |=> chatter_count_q == '0)
   `BDT_ASSERT(DemandNeedsAccess, demand_o |-> access_i)
+  `BDT_ASSERT(StuckCountNeedsAccess, !access_i |=> stuck_count_q == '0)
+  `BDT_ASSERT(StuckCountOnTick, !stuck_tick_i |=> $stable(stuck_count_q) || stuck_count_q == '0)
 
 endmodule

@@ -5,7 +5,8 @@
 module bdt_telemetry
   import bdt_pkg::*;
 #(
-  parameter int unsigned NUM_DOMAINS = MaxDomains
+  parameter int unsigned NUM_DOMAINS = MaxDomains,
+  parameter int unsigned COUNT_WIDTH = ApbDataWidth
 ) (
   input  logic                                          clk_i,
   // Assertions sample the reset in their disable condition
@@ -16,19 +17,22 @@ module bdt_telemetry
   input  sum_t      [NUM_DOMAINS-1:0]                   step_i,
   input  throttle_e [NUM_DOMAINS-1:0]                   throttle_i,
   input  logic                                          clear_i,
-  output logic      [NUM_DOMAINS-1:0][ApbDataWidth-1:0] denied_count_o,
-  output logic      [NUM_DOMAINS-1:0][ApbDataWidth-1:0] throttle_count_o,
+  output logic      [NUM_DOMAINS-1:0][ COUNT_WIDTH-1:0] denied_count_o,
+  output logic      [NUM_DOMAINS-1:0][ COUNT_WIDTH-1:0] throttle_count_o,
   output logic      [NUM_DOMAINS-1:0][ SumWidth-1:0]    ramp_up_o,
   output logic      [NUM_DOMAINS-1:0][ SumWidth-1:0]    ramp_down_o
 );
 
   `include "bdt_assert.svh"
 
+  `BDT_ASSERT_INIT(CountHoldsDenials, COUNT_WIDTH >= EntryIdWidth + 1)
+  `BDT_ASSERT_INIT(CountFitsWord, COUNT_WIDTH <= ApbDataWidth)
+
   // ==========================================================================
   // Types
   // ==========================================================================
 
-  typedef logic [ApbDataWidth-1:0] count_t;
+  typedef logic [COUNT_WIDTH-1:0]  count_t;
   typedef logic [EntryIdWidth:0]   denied_t;
   // Magnitude of a step; -2**(SumWidth-1) needs every bit
   typedef logic [SumWidth-1:0]     ramp_t;
@@ -36,9 +40,9 @@ module bdt_telemetry
   localparam count_t CountFull = '1;
 
   function automatic count_t saturating_add(input count_t count, input denied_t amount);
-    logic [ApbDataWidth:0] sum;
-    sum = {1'b0, count} + (ApbDataWidth + 1)'(amount);
-    return sum[ApbDataWidth] ? CountFull : sum[ApbDataWidth-1:0];
+    logic [COUNT_WIDTH:0] sum;
+    sum = {1'b0, count} + (COUNT_WIDTH + 1)'(amount);
+    return sum[COUNT_WIDTH] ? CountFull : sum[COUNT_WIDTH-1:0];
   endfunction
 
   // ==========================================================================

@@ -251,7 +251,8 @@ module bdt_top
   // ==========================================================================
 
   bdt_telemetry #(
-    .NUM_DOMAINS(NUM_DOMAINS)
+    .NUM_DOMAINS(NUM_DOMAINS),
+    .COUNT_WIDTH(ApbDataWidth)
   ) u_telemetry (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),

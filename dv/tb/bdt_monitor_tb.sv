@@ -6,11 +6,12 @@ module bdt_monitor_tb
   import bdt_pkg::*;
 ;
 
-  localparam int unsigned RunMax      = 3;
-  localparam int unsigned ChatterMax  = 15;
-  localparam int unsigned StuckMax    = 4095;
-  localparam int unsigned CycleLimit  = 200000;
-  localparam int unsigned RandomCycles = 40000;
+  localparam int unsigned RunMax       = 3;
+  localparam int unsigned ChatterMax   = 15;
+  localparam int unsigned StuckMax     = (1 << StuckLimitWidth) - 1;
+  localparam int unsigned TickPeriod   = 1 << StuckTickWidth;
+  localparam int unsigned CycleLimit   = 8000000;
+  localparam int unsigned RandomCycles = 60000;
 
   // ==========================================================================
   // Device under test
@@ -23,7 +24,8 @@ module bdt_monitor_tb
   logic               available;
   module_cfg_t        cfg;
   logic        [ 3:0] chatter_limit;
-  logic        [11:0] stuck_limit;
+  stuck_limit_t       stuck_limit;
+  logic               stuck_tick;
   logic               flag_clear;
   logic               demand;
   logic               idle;
@@ -39,6 +41,7 @@ module bdt_monitor_tb
     .cfg_i          (cfg),
     .chatter_limit_i(chatter_limit),
     .stuck_limit_i  (stuck_limit),
+    .stuck_tick_i   (stuck_tick),
     .flag_clear_i   (flag_clear),
     .demand_o       (demand),
     .idle_o         (idle),
@@ -108,8 +111,9 @@ module bdt_monitor_tb
     if (available) model_chatter_count = 0;
     else if (withdrawn && model_chatter_count < ChatterMax) model_chatter_count++;
 
+    // Ticks seen while the line stays high, saturating
     if (!access) model_stuck_count = 0;
-    else if (model_stuck_count < StuckMax) model_stuck_count++;
+    else if (stuck_tick && model_stuck_count < StuckMax) model_stuck_count++;
 
     // A flag is set by the event that reaches the limit and wins over a clear
     model_chatter = (withdrawn && chatter_limit != 0 && model_chatter_count >= int'(chatter_limit))
@@ -166,6 +170,31 @@ module bdt_monitor_tb
     reload     = 1'b0;
     available  = 1'b0;
     flag_clear = 1'b0;
+    stuck_tick = 1'b0;
+  endfunction
+
+  // ==========================================================================
+  // Stuck tick
+  // ==========================================================================
+
+  // The bench drives the tick itself. Random phases use a short period so that
+  // every limit is reached, and the directed bounds use the prescaler's period
+  // with a chosen phase.
+  int unsigned tick_period;
+  longint      tick_origin;
+
+  function automatic void drive_tick();
+    stuck_tick = ((cycle - tick_origin) % longint'(tick_period)) == 0;
+  endfunction
+
+  function automatic stuck_limit_t random_stuck_limit();
+    case ($urandom_range(5, 0))
+      0:       return '0;
+      1:       return stuck_limit_t'(1);
+      2:       return stuck_limit_t'(2);
+      3:       return stuck_limit_t'(StuckMax);
+      default: return stuck_limit_t'($urandom_range(20, 3));
+    endcase
   endfunction
 
   // ==========================================================================
@@ -185,11 +214,9 @@ module bdt_monitor_tb
     cfg.deglitch  = 2'($urandom_range(3, 0));
     chatter_limit = ($urandom_range(3, 0) == 0) ? 4'($urandom_range(15, 0))
                                                 : 4'($urandom_range(4, 0));
-    case ($urandom_range(3, 0))
-      0:       stuck_limit = '0;
-      1:       stuck_limit = 12'($urandom_range(4095, 0));
-      default: stuck_limit = 12'($urandom_range(40, 1));
-    endcase
+    stuck_limit = random_stuck_limit();
+    tick_period = ($urandom_range(3, 0) == 0) ? 1 : $urandom_range(8, 2);
+    tick_origin = longint'($urandom_range(7, 0));
   endfunction
 
   // One phase of traffic: access in bursts, availability in runs, rare
@@ -198,7 +225,7 @@ module bdt_monitor_tb
     int unsigned access_left;
     int unsigned available_left;
     int unsigned burst_long;
-    burst_long     = $urandom_range(60, 2);
+    burst_long     = ($urandom_range(3, 0) == 0) ? $urandom_range(600, 100) : $urandom_range(60, 2);
     access_left    = 0;
     available_left = 0;
     repeat (length) begin
@@ -214,6 +241,9 @@ module bdt_monitor_tb
       available_left--;
       reload     = ($urandom_range(49, 0) == 0);
       flag_clear = ($urandom_range(99, 0) == 0);
+      // Limit changed under a running count, lowered or raised
+      if ($urandom_range(299, 0) == 0) stuck_limit = random_stuck_limit();
+      drive_tick();
       tick();
     end
   endtask
@@ -285,14 +315,160 @@ module bdt_monitor_tb
   endtask
 
   // ==========================================================================
+  // Directed stuck bounds
+  // ==========================================================================
+
+  // Access rises in cycle r and the first tick comes p cycles later, so the
+  // flag must first show in cycle r + (L - 1) x 4096 + p + 1. A line that falls
+  // one cycle before that hit is never flagged; with p = 0 that line is high
+  // for exactly (L - 1) x 4096 cycles, the lower bound.
+  task automatic start_stuck_case(input int unsigned limit, input int unsigned phase,
+                                  output longint rise);
+    reset_for(2);
+    quiet_inputs();
+    chatter_limit = '0;
+    stuck_limit   = stuck_limit_t'(limit);
+    tick_period   = TickPeriod;
+    rise          = cycle + 3;
+    tick_origin   = rise + longint'(phase);
+    while (cycle < rise) begin
+      drive_tick();
+      tick();
+    end
+  endtask
+
+  task automatic hold_access(input longint length, input string what);
+    access = 1'b1;
+    repeat (length) begin
+      drive_tick();
+      tick();
+      if (stuck !== 1'b0) fail($sformatf("%s: flagged after %0d cycles high", what, length));
+    end
+    access = 1'b0;
+    repeat (2 * TickPeriod) begin
+      drive_tick();
+      tick();
+      if (stuck !== 1'b0) fail($sformatf("%s: flagged after the line fell", what));
+    end
+  endtask
+
+  task automatic check_stuck_bound(input int unsigned limit, input int unsigned phase);
+    longint rise;
+    longint expected;
+    longint short_length;
+    string  what;
+    what         = $sformatf("stuck limit %0d, tick %0d cycles after the rise", limit, phase);
+    expected     = longint'(limit - 1) * TickPeriod + phase + 1;
+    short_length = expected - 1;
+
+    // One cycle short of the hit
+    if (short_length > 0) begin
+      start_stuck_case(limit, phase, rise);
+      hold_access(short_length, what);
+    end
+
+    // Held until flagged
+    start_stuck_case(limit, phase, rise);
+    expected += rise;
+    access = 1'b1;
+    do begin
+      drive_tick();
+      tick();
+      if (cycle > expected) fail($sformatf("%s: not flagged by cycle %0d", what, expected));
+    end while (stuck !== 1'b1);
+    if (cycle != expected) begin
+      fail($sformatf("%s: flagged in cycle %0d, expected %0d", what, cycle, expected));
+    end
+
+    // Sticky after the fall, cleared by software
+    access = 1'b0;
+    drive_tick();
+    tick();
+    if (stuck !== 1'b1) fail($sformatf("%s: flag dropped with the line", what));
+    flag_clear = 1'b1;
+    tick();
+    flag_clear = 1'b0;
+    if (stuck !== 1'b0) fail($sformatf("%s: flag not cleared", what));
+    $display("  %s: flagged %0d cycles after the rise", what, expected - rise);
+  endtask
+
+  // A limit of 0 never flags. The count saturates, so a limit of 255 set under a
+  // long line flags it in the next cycle, a clear while the line stays high
+  // loses, and a limit lowered below a running count flags at once.
+  task automatic check_stuck_limit_changes();
+    longint rise;
+    start_stuck_case(0, 0, rise);
+    access = 1'b1;
+    repeat ((StuckMax + 2) * TickPeriod) begin
+      drive_tick();
+      tick();
+      if (stuck !== 1'b0) fail("stuck limit 0: flagged");
+    end
+    stuck_limit = stuck_limit_t'(StuckMax);
+    drive_tick();
+    tick();
+    stuck_limit = '0;
+    if (stuck !== 1'b1) fail("stuck limit 255 set under a saturated count: not flagged");
+    flag_clear = 1'b1;
+    drive_tick();
+    tick();
+    flag_clear = 1'b0;
+    if (stuck !== 1'b0) fail("stuck limit back to 0: flag not cleared");
+
+    start_stuck_case(200, 0, rise);
+    access = 1'b1;
+    repeat (4 * TickPeriod + 1) begin
+      drive_tick();
+      tick();
+    end
+    if (stuck !== 1'b0) fail("stuck limit 200: flagged after five ticks");
+    stuck_limit = stuck_limit_t'(5);
+    drive_tick();
+    tick();
+    if (stuck !== 1'b1) fail("stuck limit lowered to the count: not flagged in the next cycle");
+    stuck_limit = stuck_limit_t'(3);
+    flag_clear  = 1'b1;
+    drive_tick();
+    tick();
+    flag_clear = 1'b0;
+    if (stuck !== 1'b1) fail("stuck limit below the count: a clear won over the line");
+    stuck_limit = stuck_limit_t'(6);
+    flag_clear  = 1'b1;
+    drive_tick();
+    tick();
+    flag_clear = 1'b0;
+    if (stuck !== 1'b0) fail("stuck limit raised above the count: flag not cleared");
+    access = 1'b0;
+    tick();
+    $display("  limit 0, saturation at 255 and changed limits as specified");
+  endtask
+
+  task automatic test_stuck_bounds();
+    int unsigned moderate;
+    int unsigned phases[4];
+    moderate = $urandom_range(20, 3);
+    phases = '{0, 1, $urandom_range(TickPeriod - 2, 2), TickPeriod - 1};
+    foreach (phases[i]) begin
+      check_stuck_bound(1, phases[i]);
+      check_stuck_bound(2, phases[i]);
+      check_stuck_bound(moderate, phases[i]);
+    end
+    check_stuck_bound(StuckMax, 0);
+    check_stuck_bound(StuckMax, TickPeriod - 1);
+    check_stuck_limit_changes();
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
   initial begin
     rst_n         = 1'b0;
     cfg           = DefaultModuleCfg;
-    chatter_limit = 4'd4;
-    stuck_limit   = 12'd4095;
+    chatter_limit = DefaultGlobalCfg.chatter_limit;
+    stuck_limit   = DefaultGlobalCfg.stuck_limit;
+    tick_period   = TickPeriod;
+    tick_origin   = 0;
     cycle         = 0;
     quiet_inputs();
 
@@ -308,6 +484,7 @@ module bdt_monitor_tb
     case (test_name)
       "random":      test_random();
       "idle_timing": test_idle_timing();
+      "stuck_bounds": test_stuck_bounds();
       default:       fail($sformatf("unknown test '%s'", test_name));
     endcase
 
