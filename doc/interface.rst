@@ -436,9 +436,53 @@ used. The chatter count counts such edges and is cleared in every cycle in
 which ``available_o[m]`` is high. When it reaches the ``chatter_limit``
 field, the module is flagged as chattering. A limit of 0 disables the check.
 
-The stuck count counts consecutive cycles with ``access_i[m]`` high. When it
-reaches the ``stuck_limit`` field, the module is flagged as stuck. A limit of
-0 disables the check.
+The stuck check counts in ticks of one prescaler shared by every monitor.
+The prescaler is a free-running counter of 2^12 cycles that starts when
+``rst_ni`` rises. Its tick is high in cycle 4096 x *k* for every *k* of 1 or
+more, with cycle 0 the first cycle in which ``rst_ni`` is high. The stuck
+count counts the ticks that fall in cycles with ``access_i[m]`` high,
+saturates at 255, and is cleared in every cycle in which ``access_i[m]`` is
+low. The module is flagged as stuck at the end of every cycle in which
+``access_i[m]`` is high and the count, after its update in that cycle, is at
+least the 8-bit ``stuck_limit`` field *L*. A limit of 0 disables the check.
+
+Let ``access_i[m]`` rise in cycle *r* and let the first tick at or after *r*
+fall in cycle *r* + *p*, with *p* from 0 to 4095. A line that stays high is
+flagged at the end of cycle *r* + (*L* - 1) x 4096 + *p*, and the flag reads 1
+from the next cycle. The flag therefore comes (*L* - 1) x 4096 + 1 to
+*L* x 4096 cycles after the rise, and the tick phase decides where in that
+range. A line high for (*L* - 1) x 4096 cycles or fewer is never flagged, and
+a line high for *L* x 4096 cycles or more always is. The resolution is one
+tick of 4096 cycles. The table below gives the range for some limits.
+
+.. list-table:: Cycles from the rise of ``access_i[m]`` to the stuck flag
+   :header-rows: 1
+
+   * - ``stuck_limit``
+     - Earliest
+     - Latest
+     - Latest at 533 MHz
+   * - 1
+     - 1
+     - 4,096
+     - 7.7 us
+   * - 2
+     - 4,097
+     - 8,192
+     - 15.4 us
+   * - 128 (reset value)
+     - 520,193
+     - 524,288
+     - 0.98 ms
+   * - 255
+     - 1,040,385
+     - 1,044,480
+     - 1.96 ms
+
+The set condition is evaluated in every cycle. A limit lowered to or below
+the count of a line that is still high flags the module at the end of that
+cycle, and a clear has no effect while the line stays high with the count at
+or above the limit.
 
 A flagged module's decay counter holds and ``idle`` stays low, so the module
 stays in its state. Demand still wakes a flagged module. Flags are sticky
@@ -1972,7 +2016,7 @@ argument, ``DefaultProgressiveMap`` unless given.
 
 Every module uses an idle threshold of 16, a residency of 8, a settle of 4
 and a deglitch of 1. The aging threshold is 16, the chatter limit 4 and the
-stuck limit 4095. ``RESET_CONFIG`` must pass the rules of Section 11.4;
+stuck limit 128 ticks. ``RESET_CONFIG`` must pass the rules of Section 11.4;
 an elaboration check fails otherwise.
 
 11.4 Commit
@@ -2102,6 +2146,12 @@ charged to the domain's budgets, in weight units, and never exceed
 ``NUM_ENTRIES`` x 31. Bits [31:16] of both are reserved. A module granted
 with a bypass is counted in the step like any other grant, and is never
 counted as denied.
+
+``DENIED`` and ``THROTTLE`` are ``COUNT_WIDTH`` bits wide, a parameter of the
+telemetry unit that the block sets to 32, and saturate at
+2^\ ``COUNT_WIDTH`` - 1. A smaller width is used only to test saturation in a
+unit testbench, and the ramp peaks keep their width at every
+``COUNT_WIDTH``.
 
 Every counter is zero after reset. A write of 1 to ``CTRL.CLEAR`` in
 access-phase cycle *a* sets every counter of every domain to zero at the end

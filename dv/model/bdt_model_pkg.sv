@@ -277,6 +277,7 @@ package bdt_model_pkg;
       bit                        off_registered;
       int unsigned               settle;
       int unsigned               limit;
+      bit                        stuck_tick;
 
       // S2 of this cycle
       adm.get_s2(grant, grant_on, in_flight, step_sum);
@@ -384,7 +385,9 @@ package bdt_model_pkg;
         end
       end
 
-      // Monitor counters and flags
+      // Monitor counters and flags. The stuck tick is high in every cycle
+      // 4096 x k after the reset release, k at least 1.
+      stuck_tick = (cycle != 0) && (cycle % (longint'(1) << StuckTickWidth) == 0);
       for (int unsigned m = 0; m < num_modules; m++) begin
         available = (state[m] == GateOn);
 
@@ -415,11 +418,11 @@ package bdt_model_pkg;
 
         if (!access[m]) begin
           stuck_count[m] = 0;
-        end else if (stuck_count[m] < 4095) begin
+        end else if (stuck_tick && stuck_count[m] < (1 << StuckLimitWidth) - 1) begin
           stuck_count[m] = stuck_count[m] + 1;
         end
         limit = int'(active_cfg.global_cfg.stuck_limit);
-        if (limit != 0 && stuck_count[m] >= limit) stuck_flag[m] = 1'b1;
+        if (access[m] && limit != 0 && stuck_count[m] >= limit) stuck_flag[m] = 1'b1;
 
         if (!access[m]) begin
           run_length[m] = 0;

@@ -68,6 +68,8 @@ package bdt_tb_check_pkg;
     // Port history since the last reset release
     longint      cycle;
     longint      restart_cycle;
+    longint      since_restart;
+    bit          stuck_tick;
     bit          clk_last      [MaxModules];
     bit          avail_last    [MaxModules];
     bit          avail_last2   [MaxModules];
@@ -328,6 +330,7 @@ package bdt_tb_check_pkg;
         end
       end
       restart_cycle = cycle;
+      since_restart = 0;
     endfunction
 
     // ========================================================================
@@ -356,6 +359,9 @@ package bdt_tb_check_pkg;
       bit          expected;
 
       cycle = now;
+      // Shared stuck tick, in every cycle 4096 x k after the reset release
+      stuck_tick = (since_restart != 0) && (since_restart % (longint'(1) << StuckTickWidth) == 0);
+      since_restart++;
       if (pending_valid && now >= pending_from) begin
         pending_valid = 1'b0;
         cfg.domain    = pending_domains;
@@ -873,9 +879,13 @@ package bdt_tb_check_pkg;
       if (access_clear[m]) flagged[m] = 1'b0;
       limit = int'(cfg.global_cfg.chatter_limit);
       if (limit != 0 && chatter_count[m] >= limit) flagged[m] = 1'b1;
-      stuck_count[m] = access ? ((stuck_count[m] < 4095) ? stuck_count[m] + 1 : 4095) : 0;
+      if (!access) begin
+        stuck_count[m] = 0;
+      end else if (stuck_tick && stuck_count[m] < (1 << StuckLimitWidth) - 1) begin
+        stuck_count[m]++;
+      end
       limit = int'(cfg.global_cfg.stuck_limit);
-      if (limit != 0 && stuck_count[m] >= limit) flagged[m] = 1'b1;
+      if (access && limit != 0 && stuck_count[m] >= limit) flagged[m] = 1'b1;
       access_last[m] = access;
 
       // Count of the next cycle. An OFF module without a registered request is

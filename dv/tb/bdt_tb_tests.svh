@@ -27,6 +27,7 @@ task automatic test_random();
   end
   drain(20000);
   $display("  modules left on by a sticky flag: %0d", flagged_on());
+  expect_no_stuck_flag("random");
   report_figures();
 endtask
 
@@ -1563,5 +1564,131 @@ task automatic test_o2_bypass_and_request();
   ticks(30);
   o2_case(1'b0);
   o2_case(1'b1);
+  report_figures();
+endtask
+
+// ----------------------------------------------------------------------------
+// stuck_access_limit
+// ----------------------------------------------------------------------------
+
+// Flag of module m, read in an access phase of its own in the next cycle
+task automatic read_access_flag(input int unsigned m, output bit flag);
+  logic [31:0] value;
+  bit          error;
+  apb_access(1'b0, RegAccessFlag0 + 4 * (m / 32), '0, '0, value, error);
+  if (error) fail($sformatf("read of the access flag of module %0d ended with pslverr_o", m));
+  flag = value[m % 32];
+endtask
+
+// Random traces withdraw some demands on purpose, so chatter flags are
+// expected there. No module may be flagged stuck, and the flag registers must
+// hold exactly the model's chatter flags.
+task automatic expect_no_stuck_flag(input string what);
+  logic [31:0] value;
+  int unsigned chattering;
+  chattering = 0;
+  for (int unsigned word = 0; word < (monitor.num_modules + 31) / 32; word++) begin
+    apb_read_word(RegAccessFlag0 + 4 * word, value);
+    for (int unsigned k = 0; k < 32; k++) begin
+      if (32 * word + k >= monitor.num_modules) break;
+      if (model.stuck_flag[32 * word + k]) begin
+        fail($sformatf("%s: module %0d flagged stuck at the default limit", what, 32 * word + k));
+      end
+      if (value[k] !== model.chatter_flag[32 * word + k]) begin
+        fail($sformatf("%s: access flag of module %0d reads %b, chatter flag %b", what,
+                       32 * word + k, value[k], model.chatter_flag[32 * word + k]));
+      end
+      if (value[k]) chattering++;
+    end
+  end
+  $display("  %s: no stuck flag, %0d modules flagged for chatter by withdrawn demands", what,
+           chattering);
+endtask
+
+// A line held past a small programmed limit is flagged when the rule of the
+// stuck check says, raises irq_o and holds the module on until the flag is
+// cleared. A line busy for 4095 cycles at the default limit is not flagged.
+task automatic test_stuck_access_limit();
+  localparam int unsigned TickPeriod = 1 << StuckTickWidth;
+  localparam int unsigned Limit      = 2;
+  localparam int unsigned BusyLoop   = 4095;
+  int unsigned m;
+  longint      release_cycle;
+  longint      rise;
+  longint      first_tick;
+  longint      expected;
+  longint      flagged_at;
+  bit          flag;
+  logic [31:0] value;
+
+  m           = ModAlu0;
+  cycle_limit = 40000;
+  stop_random_traffic();
+  reset_for(3);
+  release_cycle = cycle + 1;
+  ticks(20);
+
+  // Small limit over APB, interrupt of the access flags enabled
+  apb_write_word(RegMonitor, {8'd0, 8'(Limit), 12'd0, 4'(DefaultGlobalCfg.chatter_limit)});
+  apb_write_word(RegIrqEnable, 32'(1 << IrqAccess));
+  expect_read(RegMonitor, {8'd0, 8'(Limit), 12'd0, 4'(DefaultGlobalCfg.chatter_limit)},
+              "MONITOR with the small stuck limit");
+
+  // Line held high from cycle rise; ticks fall 4096 x k cycles after the release
+  set_access(m, 1'b1);
+  tick();
+  rise       = cycle;
+  first_tick = release_cycle + TickPeriod * ((rise - release_cycle + TickPeriod - 1) / TickPeriod);
+  expected   = first_tick + longint'(Limit - 1) * TickPeriod + 1;
+  flagged_at = -1;
+  while (flagged_at < 0) begin
+    read_access_flag(m, flag);
+    if (flag) flagged_at = cycle;
+    if (cycle > rise + longint'(Limit) * TickPeriod + 2) begin
+      fail($sformatf("stuck_access_limit: module %0d not flagged %0d cycles after its rise", m,
+                     cycle - rise));
+    end
+  end
+  $display("  module %0d high from cycle %0d, first tick %0d: flagged in %0d (expected %0d)", m,
+           rise, first_tick, flagged_at, expected);
+  if (flagged_at != expected) begin
+    fail($sformatf("stuck_access_limit: flagged in cycle %0d, expected %0d", flagged_at, expected));
+  end
+  if (flagged_at < rise + longint'(Limit - 1) * TickPeriod + 1 ||
+      flagged_at > rise + longint'(Limit) * TickPeriod) begin
+    fail("stuck_access_limit: flag outside the range of the limit");
+  end
+  ticks(2);
+  if (irq_o !== 1'b1) fail("stuck_access_limit: irq_o low with the access flag enabled");
+
+  // Decay counter held: the module stays on long after the line falls
+  set_access(m, 1'b0);
+  ticks(300);
+  if (clk_en_o[m] !== 1'b1 || available_o[m] !== 1'b1) begin
+    fail($sformatf("stuck_access_limit: flagged module %0d gated off", m));
+  end
+  apb_write_word(RegAccessFlag0 + 4 * (m / 32), 32'(1) << (m % 32));
+  apb_write_word(RegIrqStatus, 32'(1 << IrqAccess));
+  ticks(1);
+  if (irq_o !== 1'b0) fail("stuck_access_limit: irq_o still high after the clears");
+  wait_off(m, 200);
+  free_access(m);
+  $display("  module %0d flagged, irq_o raised, held on for 300 cycles, off after the clear", m);
+
+  // Busy loop at the default configuration, across a tick
+  reset_for(3);
+  release_cycle = cycle + 1;
+  ticks(TickPeriod - 100);
+  set_access(m, 1'b1);
+  ticks(BusyLoop);
+  set_access(m, 1'b0);
+  if (clk_en_o[m] !== 1'b1) fail("stuck_access_limit: busy module not on");
+  wait_off(m, 200);
+  free_access(m);
+  read_access_flag(m, flag);
+  if (flag) fail("stuck_access_limit: busy loop flagged at the default limit");
+  expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS after the busy loop");
+  $display("  busy loop of %0d cycles across a tick: not flagged, gated off", BusyLoop);
+  drain(400);
   report_figures();
 endtask

@@ -805,6 +805,7 @@ module bdt_tb_top
   `BDT_TEST("b2_shared_latency", test_b2_shared_latency)
   `BDT_TEST("o1_held_hint", test_o1_held_hint)
   `BDT_TEST("hint_stuck", test_hint_stuck)
+  `BDT_TEST("stuck_access_limit", test_stuck_access_limit)
   `BDT_TEST("v1_alternate_acceptance", test_v1_alternate_acceptance)
   `BDT_TEST("idle_thresholds", test_idle_thresholds)
   `BDT_TEST("hint_wake_latency", test_hint_wake_latency)

@@ -39,6 +39,9 @@ module bdt_virus_tb
   localparam int unsigned SensorLow     = 16;
   localparam int unsigned SensorHigh    = 240;
 
+  // ACCESS_FLAG0 and ACCESS_FLAG1 of the register map
+  localparam logic [ApbAddrWidth-1:0] AccessFlagAddress [2] = '{'h020, 'h024};
+
   localparam string DefaultTrace = "dv/tests/cases/power_virus_access.hex";
   localparam string ModelScript  = "dv/model/bdt_rlc.py";
 
@@ -64,11 +67,11 @@ module bdt_virus_tb
   logic         [ApbDataWidth-1:0]                pwdata_i;
   logic         [ApbDataWidth/8-1:0]              pstrb_i;
   logic         [2:0]                             pprot_i;
-  // The APB port stays idle in this bench
-  /* verilator lint_off UNUSEDSIGNAL */
   logic         [ApbDataWidth-1:0]                prdata_o;
   logic                                           pready_o;
   logic                                           pslverr_o;
+  // The interrupt is not enabled in this bench
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                                           irq_o;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -242,6 +245,30 @@ module bdt_virus_tb
     sensor_valid_i  = '1;
   endtask
 
+  // One read transfer after the trace, with the sensors still driven
+  task automatic apb_read(input logic [ApbAddrWidth-1:0] address,
+                          output logic [ApbDataWidth-1:0] value);
+    @(negedge clk_i);
+    drive_sensors();
+    paddr_i   = address;
+    pwrite_i  = 1'b0;
+    pstrb_i   = '0;
+    psel_i    = 1'b1;
+    penable_i = 1'b0;
+    @(negedge clk_i);
+    drive_sensors();
+    penable_i = 1'b1;
+    #1;
+    if (pready_o !== 1'b1 || pslverr_o !== 1'b0) begin
+      fail($sformatf("read of %h: pready_o %b, pslverr_o %b", address, pready_o, pslverr_o));
+    end
+    value = prdata_o;
+    @(negedge clk_i);
+    drive_sensors();
+    psel_i    = 1'b0;
+    penable_i = 1'b0;
+  endtask
+
   // ==========================================================================
   // Watchdog
   // ==========================================================================
@@ -317,9 +344,18 @@ module bdt_virus_tb
       end
       phase++;
     end
-    running = 1'b0;
     $fclose(csv);
     $display("power-virus trace: %0d phases, %0d cycles, currents in %s", phase, cycle, csv_file);
+
+    // The trace lets every module wake before its demand falls and holds no
+    // line near the default stuck limit, so no access flag may be set.
+    for (int unsigned word = 0; word < 2; word++) begin
+      logic [ApbDataWidth-1:0] flags;
+      apb_read(AccessFlagAddress[word], flags);
+      if (flags != '0) fail($sformatf("access flags %h set by the trace (ACCESS_FLAG%0d)", flags, word));
+    end
+    $display("no access flag set at the default configuration");
+    running = 1'b0;
 
     // Package-and-die model
     $fflush();

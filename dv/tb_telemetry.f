@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/bdt_pkg.sv
+rtl/bdt_telemetry.sv
+dv/tb/bdt_telemetry_tb.sv

@@ -27,8 +27,9 @@ them in the same cycle or by none.
 
 - Activity monitors per module: deglitched demand level, decay counter with
   a programmable 10-bit idle threshold (4 to 1023 cycles), minimum
-  on-residency as hysteresis, chatter and stuck detection that stops the
-  idle timer.
+  on-residency as hysteresis, chatter detection, and stuck detection in
+  ticks of 4096 cycles (default 128 ticks, about 0.98 ms at 533 MHz), each
+  of which stops the idle timer.
 - Domain admission engine: 16 queues of up to 12 entries scanned in parallel,
   request register then two stages, separate up and down budgets per cycle
   and per 8-cycle window with 5-bit weights, interval accounting for modules
@@ -73,7 +74,7 @@ The specification is `doc/interface.rst`, the review of the architecture is
 | Progressive sequencer | built, tested at the top level, programmable counts tested through the registers |
 | Droop loop | built, own testbench and top-level tests |
 | Availability interface | built, tested at the top level and in a unit bench of both builds |
-| Configuration and telemetry | built, tested at the top level in both builds and in a register unit bench |
+| Configuration and telemetry | built, tested at the top level in both builds, in a register unit bench and in a telemetry unit bench at a narrow counter width |
 
 ## Use
 
@@ -229,8 +230,10 @@ Each line is a known issue of the design as it stands, with its reason.
   count is taken only while nothing is registered. A weight changed while a
   module is not fully off is charged to its later steps (review case R2,
   interface Section 10.8); the budget guarantee holds in charged weights.
-- Telemetry saturation is not tested, because a 32-bit counter needs about
-  2^32 cycles and the tests do not force internal state.
+- Telemetry saturation is tested only in the unit bench of the telemetry
+  counters, built with 6-bit counters (`COUNT_WIDTH`), because a 32-bit
+  counter needs about 2^32 cycles and the tests do not force internal
+  state. The top-level tests never saturate a counter.
 - Row M08 of the mutant table is proved equivalent for a module that gates
   as one entry only. Row M31 changes only flag bits of modules outside the
   build, so it is caught by the register bench of the small build
