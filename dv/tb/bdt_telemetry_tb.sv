@@ -101,7 +101,9 @@ module bdt_telemetry_tb
   // True when some counter would reach all ones at the end of this cycle
   function automatic bit saturates_now();
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      if (model_denied[d] != CountFull && model_denied[d] + last_denied[d] >= CountFull) return 1'b1;
+      if (model_denied[d] != CountFull && model_denied[d] + last_denied[d] >= CountFull) begin
+        return 1'b1;
+      end
       if (model_throttle[d] != CountFull && last_throttled[d] &&
           model_throttle[d] + 1 == CountFull) begin
         return 1'b1;
@@ -298,24 +300,30 @@ module bdt_telemetry_tb
   endtask
 
   task automatic test_clear_at_saturation();
-    int unsigned before;
+    int unsigned clears_so_far;
 
     // Throttle counts reach all ones at the end of cycle first + CountFull, so
     // the clear lands on the saturating edge of every throttle counter.
-    before = clears_at_saturation;
+    clears_so_far = clears_at_saturation;
     clear_case(0, CountFull, "on the saturating edge of THROTTLE");
-    if (clears_at_saturation == before) fail("the clear missed the saturating edge of THROTTLE");
+    if (clears_at_saturation == clears_so_far) begin
+      fail("the clear missed the saturating edge of THROTTLE");
+    end
 
     // One entry denied per cycle: DENIED saturates with THROTTLE
-    before = clears_at_saturation;
+    clears_so_far = clears_at_saturation;
     clear_case(1, CountFull, "on the saturating edge of DENIED and THROTTLE");
-    if (clears_at_saturation == before) fail("the clear missed the saturating edge of DENIED");
+    if (clears_at_saturation == clears_so_far) begin
+      fail("the clear missed the saturating edge of DENIED");
+    end
 
     // Twelve entries per cycle: DENIED steps past all ones on the edge of the
     // clear
-    before = clears_at_saturation;
+    clears_so_far = clears_at_saturation;
     clear_case(MaxEntries, (CountFull + MaxEntries - 1) / MaxEntries, "on an edge past all ones");
-    if (clears_at_saturation == before) fail("the clear missed the edge past all ones");
+    if (clears_at_saturation == clears_so_far) begin
+      fail("the clear missed the edge past all ones");
+    end
 
     clear_case(MaxEntries, CountFull + 20, "when already full");
     clear_case(3, 4, "with an increment in flight");

@@ -352,7 +352,9 @@ module bdt_virus_tb
     for (int unsigned word = 0; word < 2; word++) begin
       logic [ApbDataWidth-1:0] flags;
       apb_read(AccessFlagAddress[word], flags);
-      if (flags != '0) fail($sformatf("access flags %h set by the trace (ACCESS_FLAG%0d)", flags, word));
+      if (flags != '0) begin
+        fail($sformatf("access flags %h set by the trace (ACCESS_FLAG%0d)", flags, word));
+      end
     end
     $display("no access flag set at the default configuration");
     running = 1'b0;
