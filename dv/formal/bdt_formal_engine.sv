@@ -6,8 +6,7 @@ module bdt_formal_engine
   import bdt_pkg::*;
 #(
   parameter int unsigned LEMMA  = 0,
-  parameter int unsigned DOMAIN = FormalDomains,
-  parameter int unsigned SCAN   = FormalEntries + 1
+  parameter int unsigned DOMAIN = FormalDomains
 ) (
   input  logic                                clk_i,
   input  logic                                rst_ni,
@@ -156,20 +155,18 @@ module bdt_formal_engine
   // ==========================================================================
 
   // The budget proof is split in groups, each proved by its own tasks and
-  // assumed by the others. DOMAIN and SCAN select one domain and one scan
-  // case to assert; their defaults assert every domain and every case.
+  // assumed by the others. DOMAIN selects one domain to assert; its default
+  // asserts every domain.
   //   trees    every carry-save pair of a queue equals the plain sum of its
-  //            operands, proved on one queue with free inputs
-  //            (bdt_formal_queue)
+  //            operands (bdt_formal_queue)
   //   LEMMA 3  scan order: the accepted entries are exactly the pending
   //            entries ahead of the last one accepted
-  //   LEMMA 1  scan sums: the entries a domain accepts fit the room of the
-  //            window check, by case (SCAN 0 to 5: the last entry accepted,
-  //            SCAN 6: an urgent entry), assuming trees and order
+  //   scan     what a queue accepts fits the room of the set in use, by
+  //            case, on one queue with free inputs and registers
+  //            (bdt_formal_queue, assuming trees and order)
   //   LEMMA 0  budgets: every suffix of the step history stays within the
-  //            budgets (assumes trees, order and scan sums)
+  //            budgets (assumes the step tree, order and scan lemma)
   localparam int unsigned LemmaBudget = 0;
-  localparam int unsigned LemmaScan   = 1;
   localparam int unsigned LemmaOrder  = 3;
 
   localparam int unsigned NumEntries = FormalEntries;
@@ -289,10 +286,11 @@ module bdt_formal_engine
 
     // history[d][0] is the step of the previous cycle. Prefix k of the older
     // history is the sum of its newest k steps.
-    sum_t [Older:0]        older_prefix;
-    sum_t [Older-1:0]      older_max;
-    sum_t [Older-1:0]      older_min;
-    sum_t [WindowLength:1] suffix;
+    sum_t [Older:0]          older_prefix;
+    sum_t [Older-1:0]        older_max;
+    sum_t [Older-1:0]        older_min;
+    sum_t [WindowLength:1]   suffix;
+    sum_t [WindowLength-1:1] past_suffix;
 
     always_comb begin
       older_prefix[0] = '0;
@@ -310,6 +308,10 @@ module bdt_formal_engine
       suffix[1] = step[d];
       for (int unsigned j = 2; j <= WindowLength; j++) begin
         suffix[j] = suffix[j-1] + history[d][j-2];
+      end
+      past_suffix[1] = history[d][0];
+      for (int unsigned j = 2; j < WindowLength; j++) begin
+        past_suffix[j] = past_suffix[j-1] + history[d][j-1];
       end
     end
 
@@ -405,9 +407,12 @@ module bdt_formal_engine
 
     always @(posedge clk_i) begin
       if (rst_n) begin
-        // Sum trees
-        for (int unsigned i = 0; i < NumEntries; i++) begin
-          assume (trees_ok[i]);
+        // Sum trees; the budget group needs only the step tree, because it
+        // takes the scan sums from the queue lemmas
+        if (LEMMA != LemmaBudget) begin
+          for (int unsigned i = 0; i < NumEntries; i++) begin
+            assume (trees_ok[i]);
+          end
         end
         assume (step_tree_ok);
 
@@ -422,21 +427,21 @@ module bdt_formal_engine
           for (int unsigned i = 0; i < NumEntries; i++) assume (order_ok[i]);
         end
 
-        // Scan sums
-        for (int unsigned c = 0; c <= NumEntries; c++) begin
-          if (LEMMA == LemmaScan && (d == DOMAIN || DOMAIN == NumDomains)
-              && (c == SCAN || SCAN == NumEntries + 1)) begin
-            assert (scan_ok[c]);
-          end
-          if (LEMMA == LemmaBudget)                           assume (scan_ok[c]);
+        // Scan lemma of each queue
+        if (LEMMA == LemmaBudget) begin
+          for (int unsigned c = 0; c <= NumEntries; c++) assume (scan_ok[c]);
         end
 
         // Budgets, with the history, the bypass and the grant bound
         if (LEMMA == LemmaBudget && (d == DOMAIN || DOMAIN == NumDomains)) begin
+          assert (fallback_q[d] == u_admission.fallback_q[d]);
           assert (step_ok[d]);
           assert (window_ok[d]);
           for (int unsigned j = 1; j <= WindowLength; j++) begin
             assert (suffix[j] <= loose_up && suffix[j] >= -loose_down);
+          end
+          for (int unsigned j = 1; j < WindowLength; j++) begin
+            assert (past_suffix[j] <= loose_up && past_suffix[j] >= -loose_down);
           end
           for (int unsigned k = 0; k < Older; k++) begin
             assert (engine_history[k] == history[d][k]);

@@ -324,6 +324,73 @@ module bdt_formal_sim;
     end
   endtask
 
+  // Modules 0, 1 and 6 of domain 0 carry weight 4 against normal budgets of
+  // 4 and fallback budgets of 12. The three are woken one window apart,
+  // parked together while domain 0 is on fallback, and module 0 is hinted
+  // awake through the bypass once fallback has dropped. Every window then
+  // charged against the normal set must stay within -4.
+  task automatic run_fallback_bypass();
+    logic [NumModules-1:0] domain_modules;
+    logic [NumModules-1:0] parking;
+    logic                  bypassed;
+    domain_modules = NumModules'(11'b000_0100_0011);
+    domain_cfg     = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      domain_cfg[d].normal   = '{up: 8'd4, down: 8'd4, window_up: 10'd4, window_down: 10'd4};
+      domain_cfg[d].fallback = '{up: 8'd12, down: 8'd12, window_up: 10'd12, window_down: 10'd12};
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        domain_cfg[d].order[e] = entry_id_t'(e);
+        if (FormalFloorplan[d][e].valid) begin
+          domain_cfg[d].entry[e].enable = (d == 0) == domain_modules[FormalFloorplan[d][e].module_id];
+          if (d == 0 && domain_modules[FormalFloorplan[d][e].module_id]) begin
+            domain_cfg[d].entry[e].weight = weight_t'(4);
+          end
+        end
+      end
+    end
+    aging_threshold = age_t'(255);
+    module_cfg      = '0;
+    latency_class   = 1'b0;
+    bypassed        = 1'b0;
+    #0;
+    if (!cfg_valid) begin
+      $display("TEST FAILED: directed configuration breaks the commit rules");
+      $fatal(1);
+    end
+    repeat (ResetCycles) @(negedge clk);
+    rst_n  = 1'b1;
+    demand = domain_modules;
+    repeat (CaseCycles / 2) @(negedge clk);
+    if ((clk_en & domain_modules) != domain_modules) begin
+      $display("TEST FAILED: modules of domain 0 not woken in %0d cycles", CaseCycles / 2);
+      $fatal(1);
+    end
+    fallback[0] = 1'b1;
+    repeat (2) @(negedge clk);
+    demand = '0;
+    idle   = domain_modules;
+    for (int unsigned c = 0; c < CaseCycles / 2 && !bypassed; c++) begin
+      @(posedge clk);
+      $display("cycle %0d after parking: grants %b, OFF states %b, step of domain 0: %0d", c,
+               grant, module_off, step_report[0]);
+      if (grant[0] && grant_on[0]) bypassed = 1'b1;
+      for (int unsigned m = 0; m < NumModules; m++) begin
+        parking[m] = req[m].valid && req[m].dir == DirOff;
+      end
+      @(negedge clk);
+      // Fallback drops once the three OFF requests are registered, so S1
+      // still takes them under it, and module 0 is hinted as soon as it is
+      // OFF.
+      if ((parking & domain_modules) == domain_modules) fallback[0] = 1'b0;
+      hint[0] = module_off[0] && !bypassed;
+      if (module_off[0]) idle[0] = 1'b0;
+    end
+    if (!bypassed) begin
+      $display("TEST FAILED: module 0 not woken through the bypass");
+      $fatal(1);
+    end
+  endtask
+
   string       test_name;
   int unsigned seed;
 
@@ -350,6 +417,7 @@ module bdt_formal_sim;
     case (test_name)
       "props":       run_props();
       "shared_case": run_shared_case();
+      "fallback_bypass": run_fallback_bypass();
       default: begin
         $display("TEST FAILED: unknown test '%s'", test_name);
         $fatal(1);
