@@ -172,6 +172,15 @@ module bdt_formal_engine
   localparam int unsigned NumEntries = FormalEntries;
   localparam int unsigned Older      = WindowLength - 2;
 
+  // High from the second cycle after a reset, when the scan-order copies
+  // hold the active configuration
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) settled_q <= 1'b0;
+    else        settled_q <= 1'b1;
+  end
+
   for (genvar d = 0; d < NumDomains; d++) begin : g_domain
 
     // ------------------------------------------------------------------------
@@ -204,6 +213,9 @@ module bdt_formal_engine
     sum_t        [Older-1:0]          engine_max;
     sum_t        [Older-1:0]          engine_min;
     logic        [NumEntries-1:0]     fit_q;
+    logic        [NumEntries-1:0]     shared_i;
+    logic        [NumEntries-1:0]     candidate_q;
+    logic        [NumEntries-1:0]     candidate_i;
     logic                             frozen_q;
 
     assign budget         = u_admission.gen_domain[d].u_queue.budget;
@@ -229,6 +241,9 @@ module bdt_formal_engine
     assign engine_max     = u_admission.gen_domain[d].u_window.max_q;
     assign engine_min     = u_admission.gen_domain[d].u_window.min_q;
     assign fit_q          = u_admission.u_bypass.fit_q[d];
+    assign shared_i       = u_admission.gen_domain[d].u_queue.shared_i;
+    assign candidate_q    = u_admission.gen_domain[d].u_queue.candidate_q;
+    assign candidate_i    = u_admission.gen_domain[d].u_queue.candidate_i;
     assign frozen_q       = u_admission.frozen_q[d];
 
     for (genvar e = 0; e < NumEntries; e++) begin : g_entry
@@ -347,7 +362,9 @@ module bdt_formal_engine
           fit_bound_q[e] <= weight[e] <= sum_t'(domain_cfg[d].normal.up)
                          && weight[e] <= sum_t'(domain_cfg[d].normal.window_up)
                          && weight[e] + step[d] + max_suffix
-                            <= sum_t'(domain_cfg[d].normal.window_up);
+                            <= sum_t'(domain_cfg[d].normal.window_up)
+                         && weight[e] + step[d] + min_suffix
+                            >= -sum_t'(domain_cfg[d].normal.window_down);
         end
       end
     end
@@ -435,6 +452,7 @@ module bdt_formal_engine
         // Budgets, with the history, the bypass and the grant bound
         if (LEMMA == LemmaBudget && (d == DOMAIN || DOMAIN == NumDomains)) begin
           assert (fallback_q[d] == u_admission.fallback_q[d]);
+          assert (settled_q ? shared_q == shared_i && candidate_q == candidate_i : fit_q == '0);
           assert (step_ok[d]);
           assert (window_ok[d]);
           for (int unsigned j = 1; j <= WindowLength; j++) begin
@@ -457,7 +475,9 @@ module bdt_formal_engine
                       && upper_accepted + step[d] + max_suffix
                          <= sum_t'(domain_cfg[d].normal.window_up)
                       && lower_accepted >= '0
-                      && lower_accepted <= upper_accepted));
+                      && lower_accepted <= upper_accepted
+                      && lower_accepted + step[d] + min_suffix
+                         >= -sum_t'(domain_cfg[d].normal.window_down)));
         end
       end
     end

@@ -332,6 +332,7 @@ module bdt_formal_sim;
   task automatic run_fallback_bypass();
     logic [NumModules-1:0] domain_modules;
     logic [NumModules-1:0] parking;
+    logic                  off_seen;
     logic                  bypassed;
     domain_modules = NumModules'(11'b000_0100_0011);
     domain_cfg     = '0;
@@ -352,6 +353,7 @@ module bdt_formal_sim;
     module_cfg      = '0;
     latency_class   = 1'b0;
     bypassed        = 1'b0;
+    off_seen        = 1'b0;
     #0;
     if (!cfg_valid) begin
       $display("TEST FAILED: directed configuration breaks the commit rules");
@@ -379,16 +381,19 @@ module bdt_formal_sim;
       end
       @(negedge clk);
       // Fallback drops once the three OFF requests are registered, so S1
-      // still takes them under it, and module 0 is hinted as soon as it is
-      // OFF.
+      // still takes them under it. Module 0 is hinted one cycle after it is
+      // OFF, when the fit bits taken without fallback are ready.
       if ((parking & domain_modules) == domain_modules) fallback[0] = 1'b0;
-      hint[0] = module_off[0] && !bypassed;
+      hint[0] = off_seen && !bypassed;
+      off_seen = module_off[0];
       if (module_off[0]) idle[0] = 1'b0;
     end
     if (!bypassed) begin
       $display("TEST FAILED: module 0 not woken through the bypass");
       $fatal(1);
     end
+    // The checker charges the step at the clock enable, a cycle later.
+    repeat (4) @(negedge clk);
   endtask
 
   string       test_name;
