@@ -56,7 +56,7 @@ harness by the task named in Section 4. The harness tops are listed below.
        fallbacks, with the lemmas of the budget proof
    * - ``bdt_formal_queue``
      - One domain queue with every input and register free, for the sum
-       trees of the scan and the step
+       trees of the scan and the step and for the scan lemma
    * - ``bdt_formal_gates``
      - The availability interface and the sequencer alone on free grants,
        directions and in-flight bits
@@ -79,7 +79,7 @@ The files below are all in ``dv/formal``.
    * - ``bdt_formal_engine.sv``
      - Engine harness and budget lemmas
    * - ``bdt_formal_queue.sv``
-     - Queue harness for the sum trees
+     - Queue harness for the sum trees and the scan lemma
    * - ``bdt_formal_gates.sv``
      - Availability harness with its induction invariants
    * - ``bdt_formal_b2.sv``
@@ -264,7 +264,27 @@ pdr``.
 
 These properties are therefore proved by k-induction (``smtbmc yices``)
 with the invariants stated as extra assertions, and the budget is split
-into lemmas. A lemma proved by one task is assumed by another only when the
+into lemmas.
+
+The scan lemma, that what a domain accepts in a cycle fits the budget set
+in use, is proved on one queue (``bdt_formal_queue``) with every input and
+register free. A cycle in which the queue scans has its registered copies
+equal to the live decode, so the lemma needs no induction and never holds
+more than one domain's sums. It is split in three steps, each solved by
+``smtbmc bitwuzla`` in under a minute. The sum step shows that the plain
+sum of what the queue accepts equals the prefix sum of the last entry
+accepted (or the urgent entry) under the scan order. The room step shows
+that a prefix which passes the queue's modular checks fits the set, given
+the trees and the ranges of the history extrema and the step. The last
+step joins the two for every case. Taken whole, the same lemma did not
+finish in 20 minutes on the engine, nor in a few minutes on one queue.
+
+The budget group (``budget_engine``) then takes the scan lemma as given.
+Its script cuts the queue's check results (``over`` and ``urgent_pass``)
+into free signals with ``cutpoint``, so the solver sees the step and window
+arithmetic only. The cut design allows every acceptance the real one
+allows, and the assumed lemmas constrain it, so a proof on it holds for
+the design. A lemma proved by one task is assumed by another only when the
 proving task covers the same or a larger set of input sequences. The table
 lists the tasks and what each one assumes.
 
@@ -317,22 +337,38 @@ lists the tasks and what each one assumes.
        are exactly the pending entries scanned no later than the last one
        accepted
      - The trees
-   * - ``budget_scan``
-     - Engine
-     - The upper and lower bounds of what a domain accepts in cycle *t*
-       fit ``up``, ``down`` and the windows of the set in use, with the
-       exact step *h(t)* and the history extrema of the engine
+   * - ``budget_sum_*``
+     - Queue
+     - For each case (last entry accepted 0 to 5, or ``urgent``), the
+       plain sum of what the queue accepts on each side equals the prefix
+       sum of that entry or the urgent entry's own step
+     - The scan order
+   * - ``budget_room_*``
+     - Queue
+     - For each case, a prefix (or the urgent entry) that passes the
+       queue's checks fits ``up``, ``down`` and the windows of the set in
+       use, with the exact step *h(t)* and the history extrema, while the
+       extrema and the step lie in their ranges
      - The trees and the scan order
+   * - ``budget_scan``
+     - Queue
+     - What the queue accepts fits ``up``, ``down`` and the windows of the
+       set in use, in every case
+     - The sums and rooms of every case, the scan order
    * - ``budget_engine``
-     - Engine
+     - Engine, scan checks cut
      - P1 on ``step_o``: every charged step within ``up`` and ``down`` and
        every suffix of 1 to 8 steps within the window budgets of the set S1
        used (the fallback input of two cycles before). Invariants: the
-       engine's history and extrema match the harness history, the step of
-       cycle *t* lies between the bounds accepted in *t* - 1 (0 when the
-       domain is frozen), and the registered fit bits imply the window check
-       of the bypass
-     - The trees and the scan sums
+       engine's history and extrema match the harness history, the
+       suffixes of the history alone lie within the looser budgets, the
+       harness fallback register matches the engine's, the scan-order
+       copies equal the live classes from the second cycle after a reset
+       (and no fit bit is set before), the step of cycle *t* lies between
+       the bounds accepted in *t* - 1 (0 when the domain is frozen), a
+       charged step after a bypass is the bypassed weight, and the
+       registered fit bits imply both window checks of the bypass
+     - The step tree, the scan order and the scan lemma (``budget_scan``)
    * - ``budget``
      - Full
      - P1 at the clock enables, with the invariants that the clock-enable
@@ -346,10 +382,8 @@ The engine lemmas read registers and signals inside ``bdt_adm_queue``,
 ``bdt_adm_window`` and ``bdt_adm_bypass`` by hierarchical name, and the
 availability invariants read the gating state machines and the sequencer,
 so a change of those names breaks the elaboration of these tasks rather
-than their result. The scan lemma is split into one case per last accepted
-entry and one for an urgent entry, and the engine harness can assert one
-domain or one case alone (parameters ``DOMAIN`` and ``SCAN``), for the same
-reason as the trees.
+than their result. The engine harness can assert one domain alone
+(parameter ``DOMAIN``).
 
 5. Runs and results
 ===================
@@ -664,12 +698,39 @@ Every cover of the two cover tasks is reached, at the step listed below.
 6. Cases
 ========
 
-No task of this round produced a counterexample of the design, so no new
-directed test was added. The induction failures met while the proofs were
-built were all missing invariants of the harness, and each was closed by
-an invariant that the same task now proves. The one met this round was the
-settle count of a progressive module in OFF, which the design keeps at 0
-but the induction did not know.
+The induction of ``budget_engine`` met a case of the design that breaks
+P1. The fit bit of the idle-domain bypass (Section 7.11 of the interface
+specification) checks only the upper window, *w* + *SU* <= ``window_up``.
+An ON step raises every window sum that contains it, so this is enough
+while the whole history was charged against the normal set. No commit rule
+relates the fallback set to the normal one, however, and a domain that
+leaves a fallback set with a larger ``window_down`` can hold a history
+whose suffixes lie below ``-window_down`` of the normal set. A bypassed ON
+step is then charged against the normal set while a window containing it
+still lies below its lower bound. The scan checks the same window through
+*L(k)* + *SL* and refuses such a step, so only the bypass is affected.
+
+The simulation test ``fallback_bypass`` of bench ``formal_sim`` replays the
+case. Modules 0, 1 and 6 carry weight 4 in domain 0, whose normal budgets
+are 4 and fallback budgets 12. The three are woken one window apart, then
+parked together on fallback, which S2 grants as one step of -12. Fallback
+drops while the OFF steps are in flight, and module 0 is hinted one cycle
+after it is OFF. The bypass grants it three cycles after the step of -12,
+and the window of the normal set holds -8 against a limit of -4, so the
+checker's window assertion fails. The test stays in the regression as a
+known failure (``dv/known_failures.list``).
+
+The design change that closes the case is a lower window term in the fit
+bit, *w* + *h(t* - 1) + *SL(t* - 1) >= ``-window_down``, with the minimum
+suffix as one more input of ``bdt_adm_bypass``. The engine harness already
+asserts the lower window of the bypass and of the fit bits, so
+``budget_engine`` fails on the design as it stands.
+
+The other induction failures met while the proofs were built were missing
+invariants of the harness, and each was closed by an invariant that the
+same task now proves: the harness fallback register, the suffixes of the
+history alone, and the scan-order copies from the second cycle after a
+reset.
 
 The case of a shared module refused by its two domains in alternate cycles
 (design review, V1) is fixed by the exact same-cycle S2 step of Section 7.6
@@ -828,20 +889,28 @@ of ``props`` on the window assertion. The copy was not kept.
 
 The following is not proved, or is proved only in part.
 
-* P1 is reduced to the scan sums of ``budget_scan``, which are undecided,
-  and to ``budget_engine``, which is undecided in its induction step. Every
-  other link is proved: the sum trees, the scan order, the step match P6,
-  the edges P2 and the step from the engine to the clock enables
-  (``budget``), all with free fallback and the progressive row. The
-  budgets are therefore proved only under those two lemmas, and in
-  simulation in every episode of ``formal_sim`` / ``props``.
-* P5 is undecided over the class of Section 7.12: no counterexample to
-  depth 50, and frame 51, the first in which a wait of 48 cycles is
-  possible, does not finish in 20 minutes. The directed case
-  ``latency_case`` and B2 in the identity order hold to depth 61. The
-  latency tasks have no progressive row, no freeze and no fallback.
-* B2 with every order, the level and the aging threshold free was
-  undecided in an earlier round and was not run in this one.
+* P1 does not hold for the design as it stands: the bypass case of
+  Section 6 breaks the lower window, and ``budget_engine`` fails in its
+  induction step at the lower window of the fit bits. Every other link is
+  proved: the sum trees, the scan order, the scan lemma on one queue, the
+  step match P6, the edges P2 and the step from the engine to the clock
+  enables (``budget``), all with free fallback and the progressive row.
+  ``budget`` assumes P1 on ``step_o``, so it carries the same gap.
+* P5 is undecided over the class of Section 7.12. ``abc bmc3`` found no
+  counterexample to depth 50, and frame 51, the first in which a wait of
+  48 cycles is possible, did not finish in 20 minutes (run in the round
+  before, without the progressive row). ``abc pdr`` on the same task
+  reached frame 11 in 12 minutes without a result and was stopped. A
+  second attempt, with a wait counter tied by invariants to the ages of
+  the aging unit and with the gating state machines replaced by the
+  request protocol, was not made. The directed case ``latency_case`` and
+  B2 in the identity order hold to depth 61. The latency tasks have no
+  progressive row, no freeze and no fallback, although the class of
+  Section 7.12 includes the progressive row and the fallback budgets.
+* B2 with every order, the level and the aging threshold free
+  (``b2_free``) is undecided. ``abc bmc3`` holds frames 0 to 50 and did
+  not finish frame 51 in a run of 31 minutes, and ``smtbmc bitwuzla``
+  reached step 14 in 3 minutes and was stopped.
 * The commit hold and the commit swap are tied off. Freeze and fallback are
   free inputs, not the droop loop itself, and the activity monitors are
   replaced by free demand, idle and hint.

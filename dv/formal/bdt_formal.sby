@@ -32,7 +32,7 @@ budget_room_5       queue     kind_bw
 budget_room_urgent  queue     kind_bw
 budget_scan         queue     kind_bw
 budget_order        engine    kind_short
-budget_engine       engine    kind_short
+budget_engine       engine    kind_bw2
 budget              budget    kind_two
 edges               edges     pdr
 available           gates     kind_short
@@ -59,6 +59,8 @@ kind_one: mode prove
 kind_one: depth 1
 kind_bw: mode prove
 kind_bw: depth 1
+kind_bw2: mode prove
+kind_bw2: depth 2
 kind_two: mode prove
 kind_two: depth 2
 long: mode bmc
@@ -75,6 +77,7 @@ pdr: abc pdr
 kind_short: smtbmc yices
 kind_one: smtbmc yices
 kind_bw: smtbmc bitwuzla
+kind_bw2: smtbmc bitwuzla
 kind_two: smtbmc yices
 long: abc bmc3
 cover: smtbmc yices

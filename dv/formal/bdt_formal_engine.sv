@@ -349,15 +349,18 @@ module bdt_formal_engine
     sum_t                  upper_accepted_q;
     sum_t                  lower_accepted_q;
     logic [NumEntries-1:0] fit_bound_q;
+    logic                  bypass_q;
 
     always_ff @(posedge clk_i or negedge rst_n) begin
       if (!rst_n) begin
         upper_accepted_q <= '0;
         lower_accepted_q <= '0;
         fit_bound_q      <= '0;
+        bypass_q         <= 1'b0;
       end else begin
         upper_accepted_q <= upper_accepted;
         lower_accepted_q <= lower_accepted;
+        bypass_q         <= bypass != '0;
         for (int unsigned e = 0; e < NumEntries; e++) begin
           fit_bound_q[e] <= weight[e] <= sum_t'(domain_cfg[d].normal.up)
                          && weight[e] <= sum_t'(domain_cfg[d].normal.window_up)
@@ -474,10 +477,11 @@ module bdt_formal_engine
                       && upper_accepted <= sum_t'(domain_cfg[d].normal.window_up)
                       && upper_accepted + step[d] + max_suffix
                          <= sum_t'(domain_cfg[d].normal.window_up)
+                      && upper_accepted + step[d] + min_suffix
+                         >= -sum_t'(domain_cfg[d].normal.window_down)
                       && lower_accepted >= '0
-                      && lower_accepted <= upper_accepted
-                      && lower_accepted + step[d] + min_suffix
-                         >= -sum_t'(domain_cfg[d].normal.window_down)));
+                      && lower_accepted <= upper_accepted));
+          assert (!bypass_q || !charged[d] || step[d] == upper_accepted_q);
         end
       end
     end

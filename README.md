@@ -175,12 +175,12 @@ and fallback are free inputs of every domain.
 
 | Property | Result |
 |---|---|
-| Budgets per cycle and per window, each step charged against the set S1 used | not proved: the link, order and sum-tree tasks pass, the scan-sum and engine lemmas are undecided in 20 minutes |
+| Budgets per cycle and per window, each step charged against the set S1 used | fails: a bypass wake after a fallback set with a larger `window_down` breaks the lower window (`make test`, formal_sim / fallback_bypass); the scan lemma is proved, unbounded, on one queue in 15 tasks, and the engine lemma fails in its induction step at the bypass fit bit |
 | No clock or sub-clock enable rises without a grant of that step | proved, unbounded |
 | Available never high while a sub-clock is off or the clock is settling | proved, unbounded |
 | No request or step lost or granted twice, reversals included | proved, unbounded, in three tasks |
-| Every request granted within 48 cycles, depth 60 | undecided: held to frame 50 of 61 when last run, before the progressive row and fallback were added; not rerun |
-| Review case B2 | passes at depth 61 in the identity order, first and last shared position and aging |
+| Every request granted within 48 cycles, depth 60 | undecided: held to frame 50 of 61 when last run with `abc bmc3`, before the progressive row and fallback were added; `abc pdr` reached frame 11 in 12 minutes without a result |
+| Review case B2 | passes at depth 61 in the identity order, first and last shared position and aging; with every order, the level and the aging threshold free, undecided after frame 50 |
 
 The power-virus trace (`dv/tests/cases/power_virus_access.hex`) demands and
 releases all 64 modules together, with hints in the full build. The bench
@@ -218,8 +218,15 @@ load, up to 71 mV in domain 4.
 
 Each line is a known issue of the design as it stands, with its reason.
 
-- The budget property and the 48-cycle latency property are not proved at 4
-  domains and 6 entries (`dv/formal/known_failures.list`). The latency class
+- The window budget can be broken through the idle-domain bypass. Its fit
+  bit checks only the upper window (interface, Section 7.11), so a domain
+  that leaves a fallback set with a larger `window_down` than its normal
+  set can be woken by a hint while its windows still lie below the normal
+  `-window_down`. Test formal_sim / fallback_bypass shows it and is listed
+  in `dv/known_failures.list`. A lower window term in the fit bit closes
+  it (formal document, Section 6).
+- The 48-cycle latency property is not proved at 4 domains and 6 entries
+  (`dv/formal/known_failures.list`). The latency class
   is stated for aging thresholds up to 39 (interface, Section 7.12), and
   that limit rests on reasoning only, because the task that looks past it is
   undecided too. The latency tasks have no progressive row, freeze or
