@@ -257,12 +257,11 @@ Each line is a known issue of the design as it stands, with its reason.
   the light threshold in the package-and-die model. The model's parameters
   are illustrative, and the bench drives quiet sensors rather than the
   model's codes, so the droop loop is not exercised by this test.
-- CI does not yet run the formal proofs. The formal CI set
-  (`make formal-ci`, 24 tasks at four at a time) took 846 s against its
-  840 s budget on the shared machine, and its availability task needed an
-  induction invariant for the sequencer's new count register, which was
-  added afterwards and proves alone in 4 s. The set has not been rerun
-  whole since.
+- CI does not yet run the formal proofs. The formal CI set now holds 37
+  tasks, with the two longest request tasks moved to the full run. Its one
+  run in this round (`make formal-ci FORMAL_JOBS=3`, on a machine shared
+  with other work) passed 36 tasks and stopped `edges` at the 840 s budget,
+  so it failed. It has not been run with four jobs.
 - On this 8-core machine, with a synthesis run alongside,
   `make lint elab test COVERAGE=1` and `make coverage` took 1,324 s together
   and `make mutants` took 219 s at 8 jobs. The whole of `.ci/run` has not
