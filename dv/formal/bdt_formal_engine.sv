@@ -346,6 +346,9 @@ module bdt_formal_engine
     // Registered bounds and fit checks
     // ------------------------------------------------------------------------
 
+    // The lower window term of fit_bound_q is missing from the design's fit
+    // bit, so the fit check fails on the design as it stands. It is what P1
+    // needs from a bypass after a fallback set with a larger window_down.
     sum_t                  upper_accepted_q;
     sum_t                  lower_accepted_q;
     logic [NumEntries-1:0] fit_bound_q;

@@ -375,7 +375,7 @@ module bdt_formal_sim;
       @(posedge clk);
       $display("cycle %0d after parking: grants %b, OFF states %b, step of domain 0: %0d", c,
                grant, module_off, step_report[0]);
-      if (grant[0] && grant_on[0]) bypassed = 1'b1;
+      if (u_dut.u_admission.u_bypass.module_bypass_o[0]) bypassed = 1'b1;
       for (int unsigned m = 0; m < NumModules; m++) begin
         parking[m] = req[m].valid && req[m].dir == DirOff;
       end
@@ -392,7 +392,8 @@ module bdt_formal_sim;
       $display("TEST FAILED: module 0 not woken through the bypass");
       $fatal(1);
     end
-    // The checker charges the step at the clock enable, a cycle later.
+    // S2 grants the bypass in the next cycle and the checker charges the
+    // step at the clock enable, one cycle after the grant.
     repeat (4) @(negedge clk);
   endtask
 
@@ -420,8 +421,8 @@ module bdt_formal_sim;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     case (test_name)
-      "props":       run_props();
-      "shared_case": run_shared_case();
+      "props":           run_props();
+      "shared_case":     run_shared_case();
       "fallback_bypass": run_fallback_bypass();
       default: begin
         $display("TEST FAILED: unknown test '%s'", test_name);
