@@ -145,7 +145,7 @@ measured each one. Test names are given as bench / test.
 | Grant latency at 4 domains and 6 entries | not proved: the depth-60 task is undecided after frame 50 | at most 48 cycles, proved to depth 60 | `make formal` (latency) |
 | Last wake of all 64 modules from deep idle | 36 cycles from demand to `clk_en_o` | within the bound of the interface, Section 7.12 | `make test` (top / wake_all_64) |
 | Progressive walk, first grant to `available_o` | 20 cycles for an L2 bank, 14 for the vector register file | as the interface, Section 10.5 | `make test` (top / prog_walk) |
-| Budgets per cycle and per window in every domain | never exceeded in any test | never | `make test` (independent checkers) |
+| Budgets per cycle and per window in every domain | exceeded in one test, formal_sim / fallback_bypass, where a bypass wake after fallback breaks the lower window (a known failure); never in the others | never | `make test` (independent checkers) |
 | Configuration change while transitions are pending | every pending request granted once under the new set, budgets held across the swap, both builds | as review O5 | `make test` (top / cfg_o5_commit_pending, top_reduced / cfg_o5_commit_pending) |
 | Line and branch coverage of the RTL | 99.9% of lines (1,060 of 1,061) and 98.7% of branches (294 of 298) over the 152 tests that passed in that run, after the exclusions of `dv/coverage_exclusions.list`; every cover point hit | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
 | Mutants of all seven units, 30 rows | 27 killed, 3 proved equivalent by eqy, none waived (the four rows of the register unit whose lines had moved were corrected and rerun alone) | every row killed or proved equivalent, at most two waived | `make mutants` |
