@@ -436,8 +436,8 @@ listed task does not exist.
 
 The CI set holds the trees, the scan lemma tasks (``budget_sum_*``,
 ``budget_room_*`` and ``budget_scan``), ``budget_order``, ``budget``,
-``edges``, ``requests_grant``, ``available``, ``step``, ``latency_case``,
-``b2_first`` and ``b2_last``, 37 tasks in all. ``requests_open`` and
+``requests_grant``, ``available``, ``step``, ``latency_case``,
+``b2_first`` and ``b2_last``, 36 tasks in all. ``requests_open`` and
 ``requests_kept``, which take about 10 minutes each alone, the three cover
 tasks and ``b2_aging`` run only in the full run, and the undecided tasks
 are reported from the list.
@@ -447,8 +447,13 @@ FORMAL_JOBS=3``, with three jobs because the machine was shared with other
 work (load average about 15 on 8 cores). 36 tasks passed, and ``edges``
 was stopped at the budget of 840 seconds, so the run failed. Every task
 but ``edges`` and the two B2 tasks took under 150 seconds. ``edges`` took
-233 seconds in the round before. EDGES_RERUN The set has not been run
-with four jobs, so whether it meets 8 minutes in CI is not known.
+233 seconds in the round before, on the design before the programmable
+sub-entry counts of the availability interface and the sequencer. Rerun
+alone in this round, it was still open at its time-out of 20 minutes (``abc
+pdr`` at frame 21), so it is now listed as undecided and left to the full
+run, and the CI set holds 36 tasks. The set has not been run with four
+jobs, so whether it meets 8 minutes in CI is not known. Without ``edges``,
+the tasks of the run above add up to about 1,650 seconds of solver time.
 
 The table below was written by ``run_formal.py --collect`` from the last
 logged run of each task in this round, the CI run above and runs of one or
@@ -488,12 +493,12 @@ shared machine.
    * - ``budget_tree_u3``
      - smtbmc yices
      - unbounded (k = 1)
-     - 5
+     - 6
      - PASS
    * - ``budget_tree_u4``
      - smtbmc yices
      - unbounded (k = 1)
-     - 6
+     - 7
      - PASS
    * - ``budget_tree_u5``
      - smtbmc yices
@@ -503,17 +508,17 @@ shared machine.
    * - ``budget_tree_l0``
      - smtbmc yices
      - unbounded (k = 1)
-     - 5
+     - 6
      - PASS
    * - ``budget_tree_l1``
      - smtbmc yices
      - unbounded (k = 1)
-     - 6
+     - 5
      - PASS
    * - ``budget_tree_l2``
      - smtbmc yices
      - unbounded (k = 1)
-     - 7
+     - 5
      - PASS
    * - ``budget_tree_l3``
      - smtbmc yices
@@ -528,52 +533,47 @@ shared machine.
    * - ``budget_tree_l5``
      - smtbmc yices
      - unbounded (k = 1)
-     - 6
+     - 7
      - PASS
    * - ``budget_tree_step``
      - smtbmc yices
      - unbounded (k = 1)
-     - 4
-     - PASS
-   * - ``budget_order``
-     - smtbmc yices
-     - unbounded (k = 3)
-     - 71
+     - 6
      - PASS
    * - ``budget_sum_0``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 13
+     - 11
      - PASS
    * - ``budget_sum_1``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 14
+     - 11
      - PASS
    * - ``budget_sum_2``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 11
+     - 9
      - PASS
    * - ``budget_sum_3``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 13
+     - 10
      - PASS
    * - ``budget_sum_4``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 11
+     - 10
      - PASS
    * - ``budget_sum_5``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 12
+     - 10
      - PASS
    * - ``budget_sum_urgent``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 9
+     - 6
      - PASS
    * - ``budget_room_0``
      - smtbmc bitwuzla
@@ -583,17 +583,17 @@ shared machine.
    * - ``budget_room_1``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 25
+     - 28
      - PASS
    * - ``budget_room_2``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 35
+     - 43
      - PASS
    * - ``budget_room_3``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 36
+     - 34
      - PASS
    * - ``budget_room_4``
      - smtbmc bitwuzla
@@ -603,33 +603,38 @@ shared machine.
    * - ``budget_room_5``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 30
+     - 28
      - PASS
    * - ``budget_room_urgent``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 13
+     - 11
      - PASS
    * - ``budget_scan``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 55
+     - 61
      - PASS
-   * - ``budget_engine``
+   * - ``budget_order``
      - smtbmc yices
      - unbounded (k = 3)
-     - 1201
-     - UNDECIDED, known (TIMEOUT), last step checked base case passed, induction step open
+     - 52
+     - PASS
+   * - ``budget_engine``
+     - smtbmc bitwuzla
+     - unbounded (k = 2)
+     - 85
+     - UNDECIDED, known (UNKNOWN), last step checked base case passed, induction step failed
    * - ``budget``
      - smtbmc yices
      - unbounded (k = 2)
-     - 95
+     - 79
      - PASS
    * - ``edges``
      - abc pdr
      - unbounded
-     - 233
-     - PASS
+     - 1201
+     - UNDECIDED, known (TIMEOUT)
    * - ``available``
      - smtbmc yices
      - unbounded (k = 3)
@@ -638,22 +643,22 @@ shared machine.
    * - ``requests_grant``
      - abc pdr
      - unbounded
-     - 97
+     - 104
      - PASS
    * - ``requests_open``
      - abc pdr
      - unbounded
-     - 503
-     - PASS
+     - 0
+     - NOT RUN
    * - ``requests_kept``
      - abc pdr
      - unbounded
-     - 218
-     - PASS
+     - 0
+     - NOT RUN
    * - ``step``
      - smtbmc yices
      - unbounded (k = 3)
-     - 154
+     - 141
      - PASS
    * - ``latency``
      - abc bmc3
@@ -663,7 +668,7 @@ shared machine.
    * - ``latency_case``
      - abc bmc3
      - 61
-     - 128
+     - 124
      - PASS
    * - ``aging_limit``
      - abc bmc3
@@ -673,28 +678,28 @@ shared machine.
    * - ``cover_safety``
      - smtbmc yices
      - 30
-     - 83
-     - PASS
+     - 0
+     - NOT RUN
    * - ``cover_latency``
      - smtbmc yices
      - 30
-     - 45
-     - PASS
+     - 0
+     - NOT RUN
    * - ``b2_first``
      - abc bmc3
      - 61
-     - 186
+     - 280
      - PASS
    * - ``b2_last``
      - abc bmc3
      - 61
-     - 225
+     - 269
      - PASS
    * - ``b2_aging``
      - abc bmc3
      - 61
-     - 487
-     - PASS
+     - 0
+     - NOT RUN
    * - ``b2_free``
      - abc bmc3
      - 61
@@ -703,10 +708,11 @@ shared machine.
    * - ``b2_cover``
      - smtbmc yices
      - 50
-     - 322
-     - PASS
+     - 0
+     - NOT RUN
 
-Every cover of the two cover tasks is reached, at the step listed below.
+In the round before, every cover of the two cover tasks was reached, at the
+step listed below.
 
 .. list-table:: Covers
    :header-rows: 1
@@ -975,6 +981,10 @@ The following is not proved, or is proved only in part.
   step match P6, the edges P2 and the step from the engine to the clock
   enables (``budget``), all with free fallback and the progressive row.
   ``budget`` assumes P1 on ``step_o``, so it carries the same gap.
+* P2 (``edges``) is undecided on the design as it stands, with its
+  programmable sub-entry counts: ``abc pdr`` reached frame 21 in 20
+  minutes. It was proved, unbounded, on the design before them.
+  ``step`` and ``budget`` assume it.
 * P5 is undecided over the class of Section 7.12. ``abc bmc3`` found no
   counterexample to depth 50, and frame 51, the first in which a wait of
   48 cycles is possible, did not finish in 20 minutes (run in the round

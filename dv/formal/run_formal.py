@@ -152,7 +152,9 @@ def read_log(task):
         if "failed assertion" in line or "Unreached cover" in line or "reached cover" in line:
             detail.append(line.split("summary:")[-1].strip())
     reached = last_step(text)
-    if status != "PASS" and "returned pass for basecase" in text:
+    if status != "PASS" and "returned FAIL for induction" in text:
+        detail.append("last step checked: base case passed, induction step failed")
+    elif status != "PASS" and "returned pass for basecase" in text:
         detail.append("last step checked: base case passed, induction step open")
     elif status != "PASS" and reached is not None:
         detail.append(f"last step checked: {reached}")

@@ -176,7 +176,7 @@ and fallback are free inputs of every domain.
 | Property | Result |
 |---|---|
 | Budgets per cycle and per window, each step charged against the set S1 used | fails: a bypass wake after a fallback set with a larger `window_down` breaks the lower window (`make test`, formal_sim / fallback_bypass); the scan lemma is proved, unbounded, on one queue in 15 tasks, and the engine lemma fails in its induction step at the bypass fit bit |
-| No clock or sub-clock enable rises without a grant of that step | proved, unbounded |
+| No clock or sub-clock enable rises without a grant of that step | undecided in 20 minutes on the design with programmable sub-entry counts; proved, unbounded, on the design before them |
 | Available never high while a sub-clock is off or the clock is settling | proved, unbounded |
 | No request or step lost or granted twice, reversals included | proved, unbounded, in three tasks |
 | Every request granted within 48 cycles, depth 60 | undecided: held to frame 50 of 61 when last run with `abc bmc3`, before the progressive row and fallback were added; `abc pdr` reached frame 11 in 12 minutes without a result |
@@ -257,11 +257,13 @@ Each line is a known issue of the design as it stands, with its reason.
   the light threshold in the package-and-die model. The model's parameters
   are illustrative, and the bench drives quiet sensors rather than the
   model's codes, so the droop loop is not exercised by this test.
-- CI does not yet run the formal proofs. The formal CI set now holds 37
-  tasks, with the two longest request tasks moved to the full run. Its one
-  run in this round (`make formal-ci FORMAL_JOBS=3`, on a machine shared
-  with other work) passed 36 tasks and stopped `edges` at the 840 s budget,
-  so it failed. It has not been run with four jobs.
+- CI does not yet run the formal proofs. The formal CI set now holds 36
+  tasks, with the two longest request tasks and `edges` moved to the full
+  run. Its one run in this round (`make formal-ci FORMAL_JOBS=3`, on a
+  machine shared with other work, with `edges` still in it) passed the
+  other 36 tasks and stopped `edges` at the 840 s budget, so it failed.
+  `edges` was then undecided in 20 minutes alone. The set has not been
+  run with four jobs.
 - On this 8-core machine, with a synthesis run alongside,
   `make lint elab test COVERAGE=1` and `make coverage` took 1,324 s together
   and `make mutants` took 219 s at 8 jobs. The whole of `.ci/run` has not
