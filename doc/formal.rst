@@ -249,7 +249,8 @@ The shadow closes it with that grant.
 4. Proof structure
 ==================
 
-Property-directed reachability (``abc pdr``) proves P2 and P4 directly. P4
+Property-directed reachability (``abc pdr``) proves P4 directly, and proved
+P2 on the design before the programmable sub-entry counts (Section 9). P4
 is split into three tasks by assertion, because the combined task took
 about 14 minutes. PDR does not converge on the other safety properties, for
 two reasons. The settle counter of P3 is an arithmetic relation between a
@@ -976,9 +977,9 @@ The following is not proved, or is proved only in part.
 
 * P1 does not hold for the design as it stands: the bypass case of
   Section 6 breaks the lower window, and ``budget_engine`` fails in its
-  induction step at the lower window of the fit bits. Every other link is
-  proved: the sum trees, the scan order, the scan lemma on one queue, the
-  step match P6, the edges P2 and the step from the engine to the clock
+  induction step at the lower window of the fit bits. Every other link
+  but P2 is proved: the sum trees, the scan order, the scan lemma on one
+  queue, the step match P6 and the step from the engine to the clock
   enables (``budget``), all with free fallback and the progressive row.
   ``budget`` assumes P1 on ``step_o``, so it carries the same gap.
 * P2 (``edges``) is undecided on the design as it stands, with its
