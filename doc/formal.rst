@@ -278,7 +278,8 @@ accepted (or the urgent entry) under the scan order. The room step shows
 that a prefix which passes the queue's modular checks fits the set, given
 the trees and the ranges of the history extrema and the step. The last
 step joins the two for every case. Taken whole, the same lemma did not
-finish in 20 minutes on the engine, nor in a few minutes on one queue.
+finish in 20 minutes on the engine, nor in the 2 minutes it was given on
+one queue with ``smtbmc bitwuzla`` or ``abc pdr``.
 
 The budget group (``budget_engine``) then takes the scan lemma as given.
 Its script cuts the queue's check results (``over`` and ``urgent_pass``)
