@@ -805,7 +805,7 @@ induction step of ``budget_engine`` fails on the design as it stands, in
 about 90 seconds. On a copy of the design with the term added (not part of
 this repository), the induction step was still open when stopped: 15
 minutes with ``smtbmc bitwuzla`` at k = 2, 10 minutes for domain 0 alone,
-10 minutes with ``smtbmc yices`` at k = 3, and 15 minutes with ``abc pdr``,
+10 minutes with ``smtbmc yices`` at k = 3, and 17 minutes with ``abc pdr``,
 which reached frame 3. P1 on the engine is
 therefore not proved even with the change.
 
