@@ -6,8 +6,7 @@ module bdt_formal_engine
   import bdt_pkg::*;
 #(
   parameter int unsigned LEMMA  = 0,
-  parameter int unsigned DOMAIN = FormalDomains,
-  parameter int unsigned SCAN   = FormalEntries + 1
+  parameter int unsigned DOMAIN = FormalDomains
 ) (
   input  logic                                clk_i,
   input  logic                                rst_ni,
@@ -156,24 +155,31 @@ module bdt_formal_engine
   // ==========================================================================
 
   // The budget proof is split in groups, each proved by its own tasks and
-  // assumed by the others. DOMAIN and SCAN select one domain and one scan
-  // case to assert; their defaults assert every domain and every case.
+  // assumed by the others. DOMAIN selects one domain to assert; its default
+  // asserts every domain.
   //   trees    every carry-save pair of a queue equals the plain sum of its
-  //            operands, proved on one queue with free inputs
-  //            (bdt_formal_queue)
+  //            operands (bdt_formal_queue)
   //   LEMMA 3  scan order: the accepted entries are exactly the pending
   //            entries ahead of the last one accepted
-  //   LEMMA 1  scan sums: the entries a domain accepts fit the room of the
-  //            window check, by case (SCAN 0 to 5: the last entry accepted,
-  //            SCAN 6: an urgent entry), assuming trees and order
+  //   scan     what a queue accepts fits the room of the set in use, by
+  //            case, on one queue with free inputs and registers
+  //            (bdt_formal_queue, assuming trees and order)
   //   LEMMA 0  budgets: every suffix of the step history stays within the
-  //            budgets (assumes trees, order and scan sums)
+  //            budgets (assumes the step tree, order and scan lemma)
   localparam int unsigned LemmaBudget = 0;
-  localparam int unsigned LemmaScan   = 1;
   localparam int unsigned LemmaOrder  = 3;
 
   localparam int unsigned NumEntries = FormalEntries;
   localparam int unsigned Older      = WindowLength - 2;
+
+  // High from the second cycle after a reset, when the scan-order copies
+  // hold the active configuration
+  logic settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) settled_q <= 1'b0;
+    else        settled_q <= 1'b1;
+  end
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_domain
 
@@ -207,6 +213,9 @@ module bdt_formal_engine
     sum_t        [Older-1:0]          engine_max;
     sum_t        [Older-1:0]          engine_min;
     logic        [NumEntries-1:0]     fit_q;
+    logic        [NumEntries-1:0]     shared_i;
+    logic        [NumEntries-1:0]     candidate_q;
+    logic        [NumEntries-1:0]     candidate_i;
     logic                             frozen_q;
 
     assign budget         = u_admission.gen_domain[d].u_queue.budget;
@@ -232,6 +241,9 @@ module bdt_formal_engine
     assign engine_max     = u_admission.gen_domain[d].u_window.max_q;
     assign engine_min     = u_admission.gen_domain[d].u_window.min_q;
     assign fit_q          = u_admission.u_bypass.fit_q[d];
+    assign shared_i       = u_admission.gen_domain[d].u_queue.shared_i;
+    assign candidate_q    = u_admission.gen_domain[d].u_queue.candidate_q;
+    assign candidate_i    = u_admission.gen_domain[d].u_queue.candidate_i;
     assign frozen_q       = u_admission.frozen_q[d];
 
     for (genvar e = 0; e < NumEntries; e++) begin : g_entry
@@ -289,10 +301,11 @@ module bdt_formal_engine
 
     // history[d][0] is the step of the previous cycle. Prefix k of the older
     // history is the sum of its newest k steps.
-    sum_t [Older:0]        older_prefix;
-    sum_t [Older-1:0]      older_max;
-    sum_t [Older-1:0]      older_min;
-    sum_t [WindowLength:1] suffix;
+    sum_t [Older:0]          older_prefix;
+    sum_t [Older-1:0]        older_max;
+    sum_t [Older-1:0]        older_min;
+    sum_t [WindowLength:1]   suffix;
+    sum_t [WindowLength-1:1] past_suffix;
 
     always_comb begin
       older_prefix[0] = '0;
@@ -310,6 +323,10 @@ module bdt_formal_engine
       suffix[1] = step[d];
       for (int unsigned j = 2; j <= WindowLength; j++) begin
         suffix[j] = suffix[j-1] + history[d][j-2];
+      end
+      past_suffix[1] = history[d][0];
+      for (int unsigned j = 2; j < WindowLength; j++) begin
+        past_suffix[j] = past_suffix[j-1] + history[d][j-1];
       end
     end
 
@@ -329,23 +346,31 @@ module bdt_formal_engine
     // Registered bounds and fit checks
     // ------------------------------------------------------------------------
 
+    // The lower window term of fit_bound_q is missing from the design's fit
+    // bit, so the fit check fails on the design as it stands. It is what P1
+    // needs from a bypass after a fallback set with a larger window_down.
     sum_t                  upper_accepted_q;
     sum_t                  lower_accepted_q;
     logic [NumEntries-1:0] fit_bound_q;
+    logic                  bypass_q;
 
     always_ff @(posedge clk_i or negedge rst_n) begin
       if (!rst_n) begin
         upper_accepted_q <= '0;
         lower_accepted_q <= '0;
         fit_bound_q      <= '0;
+        bypass_q         <= 1'b0;
       end else begin
         upper_accepted_q <= upper_accepted;
         lower_accepted_q <= lower_accepted;
+        bypass_q         <= bypass != '0;
         for (int unsigned e = 0; e < NumEntries; e++) begin
           fit_bound_q[e] <= weight[e] <= sum_t'(domain_cfg[d].normal.up)
                          && weight[e] <= sum_t'(domain_cfg[d].normal.window_up)
                          && weight[e] + step[d] + max_suffix
-                            <= sum_t'(domain_cfg[d].normal.window_up);
+                            <= sum_t'(domain_cfg[d].normal.window_up)
+                         && weight[e] + step[d] + min_suffix
+                            >= -sum_t'(domain_cfg[d].normal.window_down);
         end
       end
     end
@@ -405,9 +430,12 @@ module bdt_formal_engine
 
     always @(posedge clk_i) begin
       if (rst_n) begin
-        // Sum trees
-        for (int unsigned i = 0; i < NumEntries; i++) begin
-          assume (trees_ok[i]);
+        // Sum trees; the budget group needs only the step tree, because it
+        // takes the scan sums from the queue lemmas
+        if (LEMMA != LemmaBudget) begin
+          for (int unsigned i = 0; i < NumEntries; i++) begin
+            assume (trees_ok[i]);
+          end
         end
         assume (step_tree_ok);
 
@@ -422,21 +450,22 @@ module bdt_formal_engine
           for (int unsigned i = 0; i < NumEntries; i++) assume (order_ok[i]);
         end
 
-        // Scan sums
-        for (int unsigned c = 0; c <= NumEntries; c++) begin
-          if (LEMMA == LemmaScan && (d == DOMAIN || DOMAIN == NumDomains)
-              && (c == SCAN || SCAN == NumEntries + 1)) begin
-            assert (scan_ok[c]);
-          end
-          if (LEMMA == LemmaBudget)                           assume (scan_ok[c]);
+        // Scan lemma of each queue
+        if (LEMMA == LemmaBudget) begin
+          for (int unsigned c = 0; c <= NumEntries; c++) assume (scan_ok[c]);
         end
 
         // Budgets, with the history, the bypass and the grant bound
         if (LEMMA == LemmaBudget && (d == DOMAIN || DOMAIN == NumDomains)) begin
+          assert (fallback_q[d] == u_admission.fallback_q[d]);
+          assert (settled_q ? shared_q == shared_i && candidate_q == candidate_i : fit_q == '0);
           assert (step_ok[d]);
           assert (window_ok[d]);
           for (int unsigned j = 1; j <= WindowLength; j++) begin
             assert (suffix[j] <= loose_up && suffix[j] >= -loose_down);
+          end
+          for (int unsigned j = 1; j < WindowLength; j++) begin
+            assert (past_suffix[j] <= loose_up && past_suffix[j] >= -loose_down);
           end
           for (int unsigned k = 0; k < Older; k++) begin
             assert (engine_history[k] == history[d][k]);
@@ -451,8 +480,11 @@ module bdt_formal_engine
                       && upper_accepted <= sum_t'(domain_cfg[d].normal.window_up)
                       && upper_accepted + step[d] + max_suffix
                          <= sum_t'(domain_cfg[d].normal.window_up)
+                      && upper_accepted + step[d] + min_suffix
+                         >= -sum_t'(domain_cfg[d].normal.window_down)
                       && lower_accepted >= '0
                       && lower_accepted <= upper_accepted));
+          assert (!bypass_q || !charged[d] || step[d] == upper_accepted_q);
         end
       end
     end
