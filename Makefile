@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, elaboration, regression, coverage, formal, synthesis, mutants
+# Makefile : lint, elaboration, regression, coverage, formal, synthesis, layout, mutants
 # ============================================================================
 
 SHELL       := bash
@@ -123,6 +123,51 @@ synth-report: check-flow
 	python3 syn/report.py --work $(SYN_WORK) \
 	  --libs "$$($(FLOW_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"
 
+# ============================================================================
+# Layout
+# ============================================================================
+
+# The stock flow on the reduced size of bdt_layout_top, up to the final
+# report. PNR_BUILD=reduced lays out the build without the optional units.
+PNR_BUILD ?= full
+PNR_WORK  := $(CURDIR)/$(BUILD)/pnr$(if $(filter reduced,$(PNR_BUILD)),_reduced)
+PNR_CORES ?= 2
+PNR_MAKE   = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) \
+  LAYOUT=1 BUILD=$(PNR_BUILD)
+
+.PHONY: pnr pnr-report gate
+
+pnr: check-flow
+	$(PNR_MAKE) finish
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-report: check-flow
+	python3 syn/pnr_report.py --work $(PNR_WORK) \
+	  --libs-wc "$$($(PNR_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
+	  --libs-bc "$$($(PNR_MAKE) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')"
+
+# ============================================================================
+# Gate-level simulation
+# ============================================================================
+
+# The synthesized netlist of the layout size in Icarus, every register
+# starting unknown. The flow's synthesis step is rerun only when the RTL has
+# changed. GATE_NETLIST names another netlist of bdt_layout_top.
+GATE_NETLIST ?=
+GATE_CELLS    = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_DIR     := $(BUILD)/gate
+
+gate: check-flow
+	@mkdir -p $(GATE_DIR)
+	$(if $(GATE_NETLIST),,$(PNR_MAKE) synth)
+	iverilog -g2012 -o $(GATE_DIR)/netlist.vvp -s bdt_netlist_tb -f dv/tb_netlist.f \
+	  $(or $(GATE_NETLIST),$(PNR_WORK)/results/asap7/bdt_layout_top/base/1_2_yosys.v) \
+	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v 2> $(GATE_DIR)/compile.log \
+	  || { cat $(GATE_DIR)/compile.log; exit 1; }
+	vvp -n $(GATE_DIR)/netlist.vvp | tee $(GATE_DIR)/netlist.log
+	@grep -q '^netlist: 1 passed, 0 failed$$' $(GATE_DIR)/netlist.log
+
 .PHONY: check-flow
 check-flow:
 	@if [ -z "$(FLOW_HOME)" ] || [ ! -f "$(FLOW_HOME)/Makefile" ]; then \
@@ -140,4 +185,5 @@ mutants:
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) $(MUTANT_ARGS)
 
 clean:
-	rm -rf $(BUILD)/regress $(BUILD)/syn $(BUILD)/mutants $(BUILD)/formal $(INFRA)
+	rm -rf $(BUILD)/regress $(BUILD)/syn $(BUILD)/pnr $(BUILD)/pnr_reduced $(BUILD)/gate \
+	  $(BUILD)/mutants $(BUILD)/formal $(INFRA)

@@ -45,6 +45,14 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
+# Flat, the full size sits in ABC for well over an hour. Kept hierarchical,
+# ABC maps each module once, however many instances it has, so the 64
+# monitors and gate machines cost one mapping each.
+ifneq ($(LAYOUT),1)
+  export SYNTH_HIERARCHICAL      = 1
+  export SYNTH_MINIMUM_KEEP_SIZE = 0
+endif
+
 # ============================================================================
 # Corners
 # ============================================================================

@@ -1,0 +1,1 @@
+dv/tb/bdt_netlist_tb.sv
