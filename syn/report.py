@@ -11,17 +11,22 @@ from pathlib import Path
 
 PLATFORM = "asap7"
 
-# Path groups of the admission pipeline, by the registers they end on
+# Path groups by the registers they end on. A unit is named by patterns on
+# the full instance name, which match the flat and the hierarchical netlist.
 GROUPS = [
-    ("S1 scan to accept registers", "-to [get_cells *u_queue.accept_o*]"),
+    ("S1 scan to accept registers", "-to [unit {*u_queue[./]accept_[oq]*}]"),
     ("S2 step from accept to accept registers",
-     "-from [get_cells *u_queue.accept_o*] -to [get_cells *u_queue.accept_o*]"),
-    ("window", "-to [get_cells *u_window.*]"),
+     "-from [unit {*u_queue[./]accept_[oq]*}] -to [unit {*u_queue[./]accept_[oq]*}]"),
+    ("window", "-to [unit {*u_window[./]*}]"),
     ("S2 grant, heads and request formation",
-     "-to [get_cells {*u_queue.head_* *u_grant.* *u_gate.*}]"),
-    ("aging", "-to [get_cells *u_aging.*]"),
+     "-to [unit {*u_queue[./]head_* *u_grant[./]* *u_gate[./]*}]"),
+    ("aging", "-to [unit {*u_aging[./]*}]"),
     ("bypass from hint_i", "-from [get_ports hint_i*]"),
-    ("activity monitor", "-to [get_cells *u_monitor.*]"),
+    ("activity monitor", "-to [unit {*u_monitor[./]*}]"),
+    ("register unit", "-to [unit {*u_regs[./]*} {*u_validate[./]*}]"),
+    ("validator", "-to [unit {*u_validate[./]*}]"),
+    ("telemetry", "-to [unit {*u_telemetry[./]*}]"),
+    ("APB read data to prdata_o", "-to [get_ports prdata_o*]"),
 ]
 
 STA_SCRIPT = """\
@@ -29,6 +34,21 @@ foreach lib {{{libs}}} {{ read_liberty $lib }}
 read_verilog {netlist}
 link_design {design}
 read_sdc {sdc}
+# The reset net is not buffered before placement, so only data paths are timed here.
+set_false_path -from [get_ports rst_ni]
+proc unit {{patterns {{excludes {{}}}}}} {{
+  set cells {{}}
+  foreach cell [get_cells -hierarchical *] {{
+    if {{[get_property $cell is_hierarchical]}} {{ continue }}
+    set name [get_full_name $cell]
+    set keep 0
+    foreach pattern $patterns {{ if {{[string match $pattern $name]}} {{ set keep 1 }} }}
+    foreach pattern $excludes {{ if {{[string match $pattern $name]}} {{ set keep 0 }} }}
+    if {{$keep}} {{ lappend cells $cell }}
+  }}
+  if {{[llength $cells] == 0}} {{ puts "NO CELLS $patterns" }}
+  return $cells
+}}
 puts "SECTION wns"
 report_wns
 puts "SECTION worst"
@@ -59,9 +79,12 @@ def read_stat(path, design):
     section = text.split(f"=== {design} ===")
     if len(section) < 2:
         fail(f"{path.name} has no statistics section for {design}")
-    cells = re.search(r"^\s*(\d+)\s+[\d.Ee+-]+\s+cells\s*$", section[-1], re.MULTILINE)
-    area = re.search(rf"Chip area for (?:top )?module '\\{design}': ([\d.]+)", text)
-    sequential = re.search(r"of which used for sequential elements: ([\d.]+)", text)
+    # A hierarchical netlist has its totals after the hierarchy
+    totals = text.split("=== design hierarchy ===")[-1] if "=== design hierarchy ===" in text \
+        else section[-1]
+    cells = re.search(r"^\s*(\d+)\s+[\d.Ee+-]+\s+cells\s*$", totals, re.MULTILINE)
+    area = re.search(rf"Chip area for (?:top )?module '\\{design}': ([\d.]+)", totals)
+    sequential = re.search(r"of which used for sequential elements: ([\d.]+)", totals)
     if not (cells and area and sequential):
         fail(f"{path.name} lacks the cell count, chip area or sequential area line")
     return int(cells.group(1)), float(area.group(1)), float(sequential.group(1))
@@ -141,7 +164,10 @@ def main():
     print(f"  total neg. slack  {float(tns.group(1)):.1f} ps")
     print("  worst setup path of each group")
     for index, (name, _) in enumerate(GROUPS):
-        group = parse_paths(section(timing, f"group{index}"), allow_empty=True)
+        text = section(timing, f"group{index}")
+        if "NO CELLS" in text:
+            fail(f"no cell matches the {name} group")
+        group = parse_paths(text, allow_empty=True)
         if group:
             slack, arrival, start, end = group[0]
             print(f"  {name:<38} {slack:8.1f} ps  {start} -> {end}")

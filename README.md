@@ -93,7 +93,9 @@ CI runs the test command with `COVERAGE=1`, then `make coverage` and
 | `make elab` | Yosys `read_slang` of both builds, failing on a latch, loop, undriven or multiply driven net |
 | `make test` | every bench and test of `dv/regression.list`, closing with `N passed, N failed`; with `COVERAGE=1` the benches are built with line, branch and cover-point coverage and each test keeps its data |
 | `make coverage` | merges the data of the last `make test COVERAGE=1` and reports lines and branches per RTL file, the exclusions of `dv/coverage_exclusions.list`, every cover point and every test that the review tables and the targets name; fails on a figure under 90% or a cover point never hit unless `dv/coverage_known_misses.list` lists it (printed as KNOWN-MISS), and always on a named test that did not pass, a run of part of the regression or a missing part of the report |
-| `make synth` | OpenROAD flow synthesis on ASAP7 and a timing report at the slow corner |
+| `make synth` | OpenROAD flow synthesis of the full size on ASAP7, kept hierarchical so that each module is mapped on its own, and a report of the data paths at the slow corner with the worst path of each pipeline group and of the configuration unit |
+| `make pnr` | the stock OpenROAD flow on the reduced size (`bdt_layout_top`) up to the final report, then `syn/pnr_report.py`: nets routed, router DRC errors, setup, hold, recovery and removal slack and TNS at the WC and BC corners, cells and area; fails on a missing report or corner, an unparsed line or a missed criterion; `PNR_BUILD=reduced` lays out the build without the optional units; outside CI |
+| `make gate` | the flow's synthesized netlist of the reduced size in Icarus, every register starting unknown, against `dv/tb/bdt_netlist_tb.sv`: known outputs in and after reset, the `ID` and `AGING` registers, a wake by access and by hint at the cycles of the interface, Sections 5.3 and 7.11, and the return to OFF on idle expiry; outside CI |
 | `make formal` | every SymbiYosys task of `dv/formal/bdt_formal.sby` at 4 domains and 6 entries, with a 20-minute time-out each, outside CI |
 | `make formal-ci` | the tasks of `dv/formal/ci.list` within a time budget, failing on a failed task or on an undecided one that `dv/formal/known_failures.list` does not list; not yet run by CI |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each built on its own copy and run against its catching test or eqy proof, failing on any row not killed, proved equivalent or waived; run by CI after the test command |
