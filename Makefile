@@ -110,7 +110,10 @@ formal-ci:
 # ============================================================================
 
 # The machine is shared, so the flow gets two cores unless told otherwise.
-SYN_WORK  := $(CURDIR)/$(BUILD)/syn
+# LAYOUT=1 synthesizes the reduced size in the work folder of make pnr, so
+# that the layout and make gate start from the same netlist.
+SYN_DESIGN = $(if $(filter 1,$(LAYOUT)),bdt_layout_top,bdt_top)
+SYN_WORK   = $(if $(filter 1,$(LAYOUT)),$(PNR_WORK),$(CURDIR)/$(BUILD)/syn)
 SYN_CORES ?= 2
 FLOW_MAKE  = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
@@ -120,7 +123,7 @@ synth: check-flow
 	$(MAKE) --no-print-directory synth-report
 
 synth-report: check-flow
-	python3 syn/report.py --work $(SYN_WORK) \
+	python3 syn/report.py --work $(SYN_WORK) --design $(SYN_DESIGN) \
 	  --libs "$$($(FLOW_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"
 
 # ============================================================================

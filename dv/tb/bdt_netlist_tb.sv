@@ -147,13 +147,21 @@ module bdt_netlist_tb;
   // Known outputs
   // ==========================================================================
 
+  // Icarus gives $isunknown of a concatenation as 1 even when every bit is
+  // known, so unknown bits are found by the reduction XOR, which is x when
+  // any bit is x or z.
   function automatic bit control_known();
-    return !$isunknown({clk_en, sub_clk_en, available, throttle, pready, pslverr, irq});
+    return (^{clk_en, sub_clk_en, available, throttle, pready, pslverr, irq}) !== 1'bx;
+  endfunction
+
+  function automatic string outputs();
+    return $sformatf("clk_en_o %b, sub_clk_en_o %b, available_o %b, throttle_o %b, pready_o %b, pslverr_o %b, irq_o %b",
+                     clk_en, sub_clk_en, available, throttle, pready, pslverr, irq);
   endfunction
 
   // Outside an access phase the read data and error are low
   task automatic check_idle_bus(input string when);
-    check(control_known(), $sformatf("%s: a control output is unknown", when));
+    check(control_known(), $sformatf("%s: a control output is unknown: %s", when, outputs()));
     check(pready === 1'b0 && pslverr === 1'b0 && prdata === '0,
           $sformatf("%s: pready %b, pslverr %b, prdata %h outside an access", when, pready,
                     pslverr, prdata));
@@ -183,7 +191,7 @@ module bdt_netlist_tb;
     penable = 1'b1;
     #0.5;
     check(pready === 1'b1, $sformatf("access phase at %h: pready %b", address, pready));
-    check(!$isunknown({prdata, pslverr}),
+    check((^{prdata, pslverr}) !== 1'bx,
           $sformatf("access phase at %h: prdata %h, pslverr %b", address, prdata, pslverr));
     rdata = prdata;
     error = pslverr;
@@ -233,7 +241,7 @@ module bdt_netlist_tb;
     logic [NumModules-1:0] others;
     others    = '1;
     others[m] = 1'b0;
-    check(control_known(), $sformatf("%s: a control output is unknown", when));
+    check(control_known(), $sformatf("%s: a control output is unknown: %s", when, outputs()));
     check((clk_en & others) === '0 && (available & others) === '0,
           $sformatf("%s: clk_en_o %b, available_o %b beyond module %0d", when, clk_en, available,
                     m));

@@ -136,8 +136,9 @@ measured each one. Test names are given as bench / test.
 
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
-| Clock at the ASAP7 slow corner, before placement | worst setup slack +215.5 ps at 1876 ps (every unit but the configuration unit, with the droop loop and the sequencer) | 533 MHz | `make synth` |
-| Cells and area after synthesis | 132,351 cells, 16,360 um2 (same run) | | `make synth` |
+| Clock at the ASAP7 slow corner, before placement, reduced size | worst setup slack -405.4 ps at 1876 ps, total negative slack -20,501 ps (every unit, configuration unit included, area mapping) | 533 MHz | `make synth LAYOUT=1` |
+| Cells and area after synthesis, reduced size | 200,886 cells, 21,765 um2 of which 2,270 um2 sequential (same run), in 21 minutes at two cores on a loaded machine | | `make synth LAYOUT=1` |
+| Synthesis of the full size | not finished (known issues) | | `make synth` |
 | Hinted wake in an idle domain to `clk_en_o` | 2 cycles worst over 219 cases, alone, beside busy neighbours and in parallel | at most 2 cycles | `make test` (top / hint_wake_latency) |
 | Wait of an urgent module shared by two domains that each fit it once but not twice | 25 cycles worst, at the bound of the interface, Section 7.12 | within that bound | `make test` (top_cfg / v1_alternate_acceptance) |
 | Filtered sensor crossing to `throttle_o` | 2 cycles, light and heavy, persistence 1 to 7 | at most 3 cycles | `make test` (droop / latency, top / droop_throttle_latency) |
@@ -154,22 +155,30 @@ measured each one. Test names are given as bench / test.
 | Mutants of all seven units, 30 rows | 27 killed, 3 proved equivalent by eqy, none waived (the four rows of the register unit whose lines had moved were corrected and rerun alone) | every row killed or proved equivalent, at most two waived | `make mutants` |
 
 The worst setup path of each pipeline group at the slow corner is given
-below (`make synth`, before placement, ideal clock, no wire parasitics,
-input and output delays of 20% of the period). The run is of every unit but
-the configuration unit, before the configuration unit and the programmable
-sub-entry counts were merged.
+below (`make synth LAYOUT=1`, the reduced size of 4 domains of 12 entries
+and 19 modules with every unit, before placement, ideal clock, no wire
+parasitics, input and output delays of 20% of the period). Each module was
+mapped on its own with the area script. The report cuts the path from
+`rst_ni`, because the reset net is not buffered before placement.
 
 | Path group | Worst slack | Start and end |
 |---|---|---|
-| S1 scan to the accept registers | +253 ps | registered freeze to an accept register |
-| S2 step from accept to accept registers | +263 ps | accept register to an accept register of the same domain |
-| S2 grant, heads and request formation | +216 ps | registered freeze to a certain head |
-| Window history | +275 ps | registered freeze to a suffix extremum |
-| Aging and urgency | +744 ps | request register to the urgency register |
-| Hint bypass from `hint_i` | +996 ps | `hint_i` to an accept register |
-| Activity monitors | +1186 ps | `access_i` to a chatter flag |
+| S1 scan to the accept registers | -219.9 ps | domain configuration register to an accept register |
+| S2 step from accept to accept registers | -63.4 ps | accept register of one domain to an accept register of another |
+| S2 grant, heads and request formation | -328.4 ps | domain configuration register to a certain head |
+| Window history | +53.9 ps | domain configuration register to a suffix extremum |
+| Aging and urgency | +1093.5 ps | domain configuration register to an urgency register |
+| Hint bypass from `hint_i` | +930.0 ps | `hint_i` to an accept direction register |
+| Activity monitors | +966.0 ps | stuck tick register to a stuck flag |
+| Register unit | +836.4 ps | `paddr_i` to a shadow register |
+| Validator | +668.7 ps | `paddr_i` to the first-failure register |
+| Telemetry | -405.4 ps | domain configuration register to a denied-count register |
+| APB read data | +557.8 ps | `paddr_i` to `prdata_o` |
 
-No layout has been run, so hold and routed timing are not known.
+The worst path leaves a domain configuration register, passes the grant,
+the step pair of S2 and the window checks of a queue, and ends on the
+denied count of the telemetry. No layout has finished, so hold and routed
+timing are not known.
 
 The formal proofs at 4 domains and 6 entries are summarized below
 (`make formal` and `make formal-ci`; details in `doc/formal.rst`). The
@@ -266,10 +275,19 @@ Each line is a known issue of the design as it stands, with its reason.
   and `make mutants` took 219 s at 8 jobs. The whole of `.ci/run` has not
   been run in one piece on the tree as landed, and a machine with fewer
   cores will take longer.
-- The design with the configuration unit has not been synthesized: a
-  `make synth` run was stopped after its technology mapping had run about
-  50 minutes on a loaded machine, where the design before the configuration
-  unit took 26 minutes in all. The timing figures above leave the
-  configuration unit out.
-- Timing is known only after synthesis, before placement. No layout, hold
-  analysis or gate-level simulation has been run.
+- The full size with the configuration unit has not finished `make synth`.
+  With the weights and orders in registers, one admission queue of 12
+  entries maps to about 37,000 cells, because its S1 scan builds, for every
+  entry, two 12-operand carry-save trees and four final adders. Kept
+  hierarchical, a run spent 25 minutes before mapping, mapped the 64
+  monitors in about 7 minutes and the first queue in 18 minutes with the
+  speed script, and was stopped with 15 queues left. The area script maps a
+  queue in about 5 minutes, which is why the flow now uses it, but the full
+  size has not been run with it.
+- The reduced size misses 533 MHz before placement by 405 ps, in the S1
+  scan, the S2 step, the heads and the telemetry's denied count. The area
+  script maps for area, so the speed script may do better, at about three
+  times the run time.
+- No layout has finished, so routed, hold, recovery and removal timing are
+  not known. `make gate` runs the synthesized netlist of the reduced size
+  only, with one directed test.
