@@ -289,5 +289,7 @@ Each line is a known issue of the design as it stands, with its reason.
   script maps for area, so the speed script may do better, at about three
   times the run time.
 - No layout has finished, so routed, hold, recovery and removal timing are
-  not known. `make gate` runs the synthesized netlist of the reduced size
-  only, with one directed test.
+  not known, nor whether the flow buffers `rst_ni`. `make pnr` has not been
+  run to its end, and `syn/pnr_report.py` has read only a small OpenROAD
+  timing report, not a finished layout. `make gate` runs the synthesized
+  netlist of the reduced size only, with one directed test.
