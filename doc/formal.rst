@@ -791,23 +791,22 @@ case. Modules 0, 1 and 6 carry weight 4 in domain 0, whose normal budgets
 are 4 and fallback budgets 12. The three are woken one window apart, then
 parked together on fallback, which S2 grants as one step of -12. Fallback
 drops while the OFF steps are in flight, and module 0 is hinted one cycle
-after it is OFF. The bypass grants it three cycles after the step of -12,
-and the window of the normal set holds -8 against a limit of -4, so the
-checker's window assertion fails. The test stays in the regression as a
-known failure (``dv/known_failures.list``). The random test ``props`` does
-not reach the case in its five seeds.
+after it is OFF. Without a lower term the bypass granted it three cycles
+after the step of -12, and the window of the normal set held -8 against a
+limit of -4, so the checker's window assertion failed.
 
-The design change that closes the case is a lower window term in the fit
-bit, *w* + *h(t* - 1) + *SL(t* - 1) >= ``-window_down``, with the minimum
-suffix as one more input of ``bdt_adm_bypass``. The engine harness already
-asserts the lower window of the bypass and of the fit bits, so the
-induction step of ``budget_engine`` fails on the design as it stands, in
-about 90 seconds. On a copy of the design with the term added (not part of
-this repository), the induction step was still open when stopped: 15
-minutes with ``smtbmc bitwuzla`` at k = 2, 10 minutes for domain 0 alone,
-10 minutes with ``smtbmc yices`` at k = 3, and 17 minutes with ``abc pdr``,
-which reached frame 3. P1 on the engine is
-therefore not proved even with the change.
+The fit bit now carries the lower term, *w* + *h(t* - 1) + *SL(t* - 1) >=
+``-window_down``, with the minimum suffix as one more input of
+``bdt_adm_bypass`` (Section 7.11 of the interface specification). With it
+the test passes: module 0 is woken through the request register once the
+step of -12 has left the window. The test checks only that module 0 wakes
+again, and the checker's window assertion judges every step. On the design
+without the term the same test fails on that assertion. The induction step
+of ``budget_engine`` was open on a copy with the term when it was stopped:
+15 minutes with ``smtbmc bitwuzla`` at k = 2, 10 minutes for domain 0
+alone, 10 minutes with ``smtbmc yices`` at k = 3, and 17 minutes with
+``abc pdr``, which reached frame 3. P1 on the engine is therefore not
+proved.
 
 The other induction failures met while the proofs were built were missing
 invariants of the harness, and each was closed by an invariant that the

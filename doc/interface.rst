@@ -703,8 +703,13 @@ each cycle *t* - 1, every domain registers, per entry, a **fit** bit that
 holds when the entry is a candidate, the domain is not frozen, not on
 fallback and not held, the entry's weight is at most ``up``, and the weight
 plus *SU* of cycle *t* - 1, taken with the exact step *h(t - 1)*, is at most
-``window_up``. The bypass also needs an empty S2 in the domain, so *h(t)* is
-0 and the windows of cycle *t* are covered by *SU* of cycle *t* - 1.
+``window_up``, and the weight plus *SL* of cycle *t* - 1, taken the same way,
+is at least minus ``window_down``. The bypass also needs an empty S2 in the
+domain, so *h(t)* is 0 and the windows of cycle *t* are covered by *SU* and
+*SL* of cycle *t* - 1. The lower check fails only when the history is deeper
+than the normal ``window_down`` allows, which a fallback set with a larger
+``window_down`` can leave behind, and the scan of Section 7.5 refuses the
+same step then.
 
 A hinted module qualifies in cycle *t* when ``hint(t)`` holds, it is OFF, it
 has no request in ``req(t)``, it is not in flight, and in each of its enabled

@@ -23,6 +23,7 @@ module bdt_adm_bypass
     input  logic        [NUM_DOMAINS-1:0]                  fallback_i,
     input  logic                                           hold_i,
     input  sum_t        [NUM_DOMAINS-1:0]                  max_suffix_i,
+    input  sum_t        [NUM_DOMAINS-1:0]                  min_suffix_i,
     input  sum_t        [NUM_DOMAINS-1:0][            1:0] step_pair_i,
     input  logic        [NUM_DOMAINS-1:0]                  domain_urgent_i,
     input  logic        [NUM_DOMAINS-1:0]                  domain_requested_i,
@@ -46,18 +47,24 @@ module bdt_adm_bypass
 
   // w + SU <= window_up with SU = max(0, h + maxE) splits into w <= window_up
   // and w + h + maxE <= window_up, the second taking the step h of this
-  // cycle as its carry-save pair.
+  // cycle as its carry-save pair. The lower side needs only
+  // w + h + minE >= -window_down, because w >= 0 covers the empty suffix.
+  // It can fail after a fallback set with a larger window_down has left a
+  // deep history, which the scan refuses as well.
   always_comb begin
     sum_t weight;
     sum_t window_room;
+    sum_t window_floor;
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
         weight = sum_t'(domain_cfg_i[d].entry[e].weight);
         window_room = sum_t'(domain_cfg_i[d].normal.window_up) - max_suffix_i[d] - weight;
+        window_floor = sum_t'(domain_cfg_i[d].normal.window_down) + min_suffix_i[d] + weight;
         fit_d[d][e] = candidate_i[d][e] && !frozen_i[d] && !fallback_i[d] && !hold_i
                    && (weight <= sum_t'(domain_cfg_i[d].normal.up))
                    && (weight <= sum_t'(domain_cfg_i[d].normal.window_up))
-                   && (window_room - step_pair_i[d][0] - step_pair_i[d][1] >= sum_t'(0));
+                   && (window_room - step_pair_i[d][0] - step_pair_i[d][1] >= sum_t'(0))
+                   && (window_floor + step_pair_i[d][0] + step_pair_i[d][1] >= sum_t'(0));
       end
     end
   end

@@ -310,6 +310,7 @@ module bdt_admission
       .fallback_i        (fallback_q),
       .hold_i            (hold_i),
       .max_suffix_i      (max_suffix),
+      .min_suffix_i      (min_suffix),
       .step_pair_i       (step_pair),
       .domain_urgent_i   (domain_urgent),
       .domain_requested_i(domain_requested),

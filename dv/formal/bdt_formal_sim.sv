@@ -333,7 +333,9 @@ module bdt_formal_sim;
     logic [NumModules-1:0] domain_modules;
     logic [NumModules-1:0] parking;
     logic                  off_seen;
+    logic                  was_off;
     logic                  bypassed;
+    logic                  woken;
     domain_modules = NumModules'(11'b000_0100_0011);
     domain_cfg     = '0;
     for (int unsigned d = 0; d < NumDomains; d++) begin
@@ -354,6 +356,8 @@ module bdt_formal_sim;
     latency_class   = 1'b0;
     bypassed        = 1'b0;
     off_seen        = 1'b0;
+    was_off         = 1'b0;
+    woken           = 1'b0;
     #0;
     if (!cfg_valid) begin
       $display("TEST FAILED: directed configuration breaks the commit rules");
@@ -371,11 +375,17 @@ module bdt_formal_sim;
     repeat (2) @(negedge clk);
     demand = '0;
     idle   = domain_modules;
-    for (int unsigned c = 0; c < CaseCycles / 2 && !bypassed; c++) begin
+    // The OFF step of -12 taken under fallback leaves a window deeper than
+    // the normal window_down of 4, so neither the bypass nor the scan may
+    // wake module 0 until that step has left the window. The checker's
+    // window assertions judge every step.
+    for (int unsigned c = 0; c < CaseCycles / 2 && !woken; c++) begin
       @(posedge clk);
       $display("cycle %0d after parking: grants %b, OFF states %b, step of domain 0: %0d", c,
                grant, module_off, step_report[0]);
       if (u_dut.u_admission.u_bypass.module_bypass_o[0]) bypassed = 1'b1;
+      if (was_off && clk_en[0]) woken = 1'b1;
+      if (module_off[0]) was_off = 1'b1;
       for (int unsigned m = 0; m < NumModules; m++) begin
         parking[m] = req[m].valid && req[m].dir == DirOff;
       end
@@ -384,14 +394,15 @@ module bdt_formal_sim;
       // still takes them under it. Module 0 is hinted one cycle after it is
       // OFF, when the fit bits taken without fallback are ready.
       if ((parking & domain_modules) == domain_modules) fallback[0] = 1'b0;
-      hint[0] = off_seen && !bypassed;
+      hint[0] = off_seen && !woken;
       off_seen = module_off[0];
       if (module_off[0]) idle[0] = 1'b0;
     end
-    if (!bypassed) begin
-      $display("TEST FAILED: module 0 not woken through the bypass");
+    if (!woken) begin
+      $display("TEST FAILED: module 0 not woken again in %0d cycles", CaseCycles / 2);
       $fatal(1);
     end
+    $display("module 0 woken %s", bypassed ? "through the bypass" : "through the request register");
     // S2 grants the bypass in the next cycle and the checker charges the
     // step at the clock enable, one cycle after the grant.
     repeat (4) @(negedge clk);

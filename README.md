@@ -149,7 +149,7 @@ measured each one. Test names are given as bench / test.
 | Grant latency at 4 domains and 6 entries | not proved: the depth-60 task is undecided after frame 50 | at most 48 cycles, proved to depth 60 | `make formal` (latency) |
 | Last wake of all 64 modules from deep idle | 36 cycles from demand to `clk_en_o` | within the bound of the interface, Section 7.12 | `make test` (top / wake_all_64) |
 | Progressive walk, first grant to `available_o` | 20 cycles for an L2 bank, 14 for the vector register file | as the interface, Section 10.5 | `make test` (top / prog_walk) |
-| Budgets per cycle and per window in every domain | exceeded in one test, formal_sim / fallback_bypass, where a bypass wake after fallback breaks the lower window (a known failure); never in the others | never | `make test` (independent checkers) |
+| Budgets per cycle and per window in every domain | never exceeded in any test, formal_sim / fallback_bypass included since the bypass fit bit checks the lower window | never | `make test` (independent checkers) |
 | Configuration change while transitions are pending | every pending request granted once under the new set, budgets held across the swap, both builds | as review O5 | `make test` (top / cfg_o5_commit_pending, top_reduced / cfg_o5_commit_pending) |
 | Line and branch coverage of the RTL | 99.9% of lines (1,060 of 1,061) and 98.7% of branches (294 of 298) over the 152 tests that passed in that run, after the exclusions of `dv/coverage_exclusions.list`; every cover point hit | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
 | Mutants of all seven units, 30 rows | 27 killed, 3 proved equivalent by eqy, none waived (the four rows of the register unit whose lines had moved were corrected and rerun alone) | every row killed or proved equivalent, at most two waived | `make mutants` |
@@ -187,7 +187,7 @@ and fallback are free inputs of every domain.
 
 | Property | Result |
 |---|---|
-| Budgets per cycle and per window, each step charged against the set S1 used | fails: a bypass wake after a fallback set with a larger `window_down` breaks the lower window (`make test`, formal_sim / fallback_bypass); the scan lemma is proved, unbounded, on one queue in 15 tasks, and the engine lemma fails in its induction step at the bypass fit bit |
+| Budgets per cycle and per window, each step charged against the set S1 used | not proved: the scan lemma is proved, unbounded, on one queue in 15 tasks; the engine lemma found the missing lower window term of the bypass fit bit, which is now in the design, and its induction step was not rerun on the fixed design |
 | No clock or sub-clock enable rises without a grant of that step | undecided in 20 minutes on the design with programmable sub-entry counts; proved, unbounded, on the design before them |
 | Available never high while a sub-clock is off or the clock is settling | proved, unbounded |
 | No request or step lost or granted twice, reversals included | proved, unbounded, in three tasks |
@@ -230,13 +230,6 @@ load, up to 71 mV in domain 4.
 
 Each line is a known issue of the design as it stands, with its reason.
 
-- The window budget can be broken through the idle-domain bypass. Its fit
-  bit checks only the upper window (interface, Section 7.11), so a domain
-  that leaves a fallback set with a larger `window_down` than its normal
-  set can be woken by a hint while its windows still lie below the normal
-  `-window_down`. Test formal_sim / fallback_bypass shows it and is listed
-  in `dv/known_failures.list`. A lower window term in the fit bit closes
-  it (formal document, Section 6).
 - The 48-cycle latency property is not proved at 4 domains and 6 entries
   (`dv/formal/known_failures.list`). The latency class
   is stated for aging thresholds up to 39 (interface, Section 7.12), and
