@@ -75,7 +75,6 @@ package bdt_adm_bench_pkg;
     int unsigned            rate_freeze;
     int unsigned            rate_fallback;
     int unsigned            rate_hold;
-    bit                     remote_freeze;
 
     // ========================================================================
     // Registered inputs as the engine sees them
@@ -145,7 +144,6 @@ package bdt_adm_bench_pkg;
       grant_total    = 0;
       bypass_total   = 0;
       compare_cycles = 0;
-      remote_freeze  = 1'b0;
       verbose        = 1'b0;
       quiet_traffic();
     endfunction
@@ -447,8 +445,7 @@ package bdt_adm_bench_pkg;
       logic [MaxModules-1:0] idle;
       int                    rebuilt_step[MaxDomains];
       budget_set_t           charged[MaxDomains];
-      bit                    touches_frozen[MaxModules];
-      bit                    disturbed;
+      bit                    member[MaxModules][MaxDomains];
 
       seen_grant    = dut_grant;
       seen_grant_on = dut_grant_on;
@@ -493,19 +490,13 @@ package bdt_adm_bench_pkg;
       while (budget.errors.size() > 0) fail({budget.errors.pop_front(), " (interface specification, Section 7.5)"});
 
       // grant latency
-      disturbed = hold_in || swap_now || fallback_q != '0;
-      if (remote_freeze) disturbed |= freeze_q != freeze_q_last;
-      else disturbed |= freeze_q != '0;
       for (int m = 0; m < MaxModules; m++) begin
-        touches_frozen[m] = 1'b0;
-        for (int d = 0; d < int'(num_domains); d++) begin
-          if (m < int'(num_modules) && enabled_in(cfg_active, m, d) && freeze_q[d]) begin
-            touches_frozen[m] = 1'b1;
-          end
+        for (int d = 0; d < MaxDomains; d++) begin
+          member[m][d] = m < int'(num_modules) && d < int'(num_domains) && enabled_in(cfg_active, m, d);
         end
       end
       latency.cycle(cycle, drive_req, dut_flight, dut_grant, dut_grant_on, int'(threshold_active),
-                    disturbed, remote_freeze, touches_frozen);
+                    hold_in || swap_now, freeze_q, fallback_q, member);
       while (latency.errors.size() > 0) fail_late({latency.errors.pop_front(), " (interface specification, Section 7.12)"});
 
       // availability side

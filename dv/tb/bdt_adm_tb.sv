@@ -118,11 +118,16 @@ module bdt_adm_tb;
   endfunction
 
   function automatic void print_figures();
+    bench.latency.report("grant latency:");
     figure("cycles", $sformatf("%0d", bench.total_cycles));
     figure("grants", $sformatf("%0d", bench.grant_total));
     figure("bypass_grants", $sformatf("%0d", bench.bypass_total));
     figure("latency_checked", $sformatf("%0d", bench.latency.checked));
     figure("latency_unchecked", $sformatf("%0d", bench.latency.unchecked));
+    figure("latency_excused_commit", $sformatf("%0d", bench.latency.excused[ExcuseCommit]));
+    figure("latency_excused_own_freeze", $sformatf("%0d", bench.latency.excused[ExcuseOwnFreeze]));
+    figure("latency_excused_ahead_freeze", $sformatf("%0d", bench.latency.excused[ExcuseAheadFreeze]));
+    figure("latency_withdrawn", $sformatf("%0d", bench.latency.withdrawn));
     figure("worst_latency", $sformatf("%0d", bench.latency.worst_latency));
     figure("worst_checked_latency", $sformatf("%0d", bench.latency.worst_checked_latency));
     figure("charged_steps", $sformatf("%0d", bench.budget.charged_steps));
@@ -291,12 +296,20 @@ module bdt_adm_tb;
     return age_t'(choices[$urandom % 12]);
   endfunction
 
+  // With +disturb=allowed no phase freezes or holds, so that every grant but
+  // those next to a configuration swap is checked against the bound. Fallbacks
+  // and withdrawals stay in, because the bound holds through them.
   task automatic test_random();
-    int phases        = 8;
-    int phase_cycles  = FLOORPLAN_SEL == FloorplanDefault ? 1500 : 2500;
-    int unsigned swaps = 0;
+    int    phases       = 8;
+    int    phase_cycles = FLOORPLAN_SEL == FloorplanDefault ? 1500 : 2500;
+    string disturb      = "all";
+    bit    allowed_only;
+    int unsigned swaps  = 0;
     void'($value$plusargs("phases=%d", phases));
     void'($value$plusargs("phase_cycles=%d", phase_cycles));
+    void'($value$plusargs("disturb=%s", disturb));
+    if (disturb != "all" && disturb != "allowed") end_failed($sformatf("unknown +disturb=%s", disturb));
+    allowed_only = disturb == "allowed";
     do_reset(start_config(), DefaultGlobalCfg.aging_threshold);
     for (int phase = 0; phase < phases; phase++) begin
       int unsigned mode = phase % 4;
@@ -315,9 +328,9 @@ module bdt_adm_tb;
       bench.rate_idle         = pick(20, 500);
       bench.rate_hint         = pick(0, 150);
       bench.hint_off_only     = mode == 0;
-      bench.rate_freeze       = mode == 1 || mode == 3 ? pick(5, 80) : 0;
+      bench.rate_freeze       = (mode == 1 || mode == 3) && !allowed_only ? pick(5, 80) : 0;
       bench.rate_fallback     = mode == 2 || mode == 3 ? pick(5, 80) : 0;
-      bench.rate_hold         = mode == 3 ? pick(5, 40) : 0;
+      bench.rate_hold         = mode == 3 && !allowed_only ? pick(5, 40) : 0;
       run_cycles(phase_cycles);
       bench.rate_freeze   = 0;
       bench.rate_fallback = 0;
@@ -469,7 +482,6 @@ module bdt_adm_tb;
         commit_config(cfg, age_t'(thresholds[t]));
         bench.freeze_in[DomainF] = 1'b1;
         run_cycles(3);
-        bench.remote_freeze = 1'b1;
         u_grants = bench.grant_count[ModuleU];
 
         // all four at once
@@ -497,7 +509,6 @@ module bdt_adm_tb;
         expect_that(bench.grant_count[ModuleU] == u_grants, "U granted while domain F is frozen");
 
         // release F
-        bench.remote_freeze      = 1'b0;
         bench.freeze_in[DomainF] = 1'b0;
         run_until_granted(module_mask('{ModuleU}), 200, "U after the release of F");
       end
