@@ -677,13 +677,15 @@ from ``hint_i`` is a few gates to the accept register.
 7.12 Grant latency
 ------------------
 
-Let *T* be ``aging_threshold``. Consider a request registered first in cycle
-*a*, with no freeze, sensor fault or commit in the interval and no request
-withdrawn before its grant. Its age reaches *T* in *a* + *T*, and from then
-every request ahead of it in the aging order is eligible. Let *Q* be the
-number of pending requests ahead of it in that order (older, or of the same
-age with a smaller module number) in cycle *a* + *T*; later requests come
-after it and never join them.
+Let *T* be ``aging_threshold``. A request runs from the first cycle *a* in
+which its module holds it in the request register to its grant. A withdrawal
+by its own module ends it, and the module's next request starts with age 0.
+Its age reaches *T* in *a* + *T*, and from then every request ahead of it in
+the aging order is eligible unless a domain of its module is frozen. Let *Q*
+be the number of requests ahead of it in that order (a larger age, or the
+same age and a smaller module number) that are eligible in cycle *a* + *T*.
+Later requests come after it and join them only through the age limit
+below.
 
 An urgent module's domains admit nothing else. Their last non-zero step is
 the one S2 makes in the first urgent cycle *u*, so after at most six exact
@@ -697,6 +699,39 @@ This gives the bound
 with ``clk_en_o`` changing one cycle after the grant and the request
 registered one cycle after the demand. Most requests are granted far sooner,
 because every domain without an urgent module keeps scanning.
+
+The bound holds unless one of the following occurs between *a* and the
+grant:
+
+* a commit (Section 11.4), whose hold stops every scan and whose swap may
+  change *T*, the weights and the orders;
+* a freeze of an enabled domain of the module, which stops its scans and
+  its eligibility;
+* a freeze that starts or ends in an enabled domain of a module whose
+  request is ahead of it, while that request is open.
+
+A domain that stays frozen through the whole interval only takes the
+requests of its modules out of the order, and they are not counted in *Q*.
+A freeze that ends puts such a request back ahead of it, and a freeze that
+starts can stop an urgent module after part of its slot, so that the module
+needs a second slot later. A sensor fault only selects the fallback budgets,
+which every enabled weight fits alone (Section 11.4, code 4), so the urgent
+slot is as above. A fault matters only through the freeze that it lifts or
+that its clear restores.
+
+A withdrawal by another module never delays a request. A request ahead that
+is withdrawn is no longer eligible, so the next request in the order becomes
+the urgent candidate in that cycle and is urgent one cycle later, and the
+withdrawn request has used no more than its own slot. If S1 accepted it
+before the withdrawal, it is granted anyway (Section 7.7). The module's next
+request starts with age 0 and comes after. A withdrawal of a later request
+changes nothing ahead of it.
+
+Ages saturate at 255. A request registered after *a* by a module of a
+smaller number that reaches age 255 while the request still waits is ahead
+of it from then on, and each such request adds 9 cycles to the bound. This
+needs a wait of more than 255 cycles, so it matters only when *T* + 9 + 9 x
+*Q* is above 255.
 
 The formal build targets a bound of 48 cycles from request to grant over the
 following class: the formal floorplan, every weight, budget, enable and
