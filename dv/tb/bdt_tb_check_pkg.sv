@@ -103,7 +103,11 @@ package bdt_tb_check_pkg;
     bit          park_last     [MaxModules];
 
     request_record_t records[$];
+
+    // Requests withdrawn without a grant: cycle, module and registration
     longint          withdrawals[$];
+    int unsigned     withdrawn_module[$];
+    longint          withdrawn_registered[$];
 
     // Budget history, newest first
     int          step_history [MaxDomains][WindowLength];
@@ -118,8 +122,12 @@ package bdt_tb_check_pkg;
     bit            faulty_history  [MaxDomains][DroopHistory];
     bit            frozen_history  [MaxDomains][DroopHistory];
     int            throttle_history[MaxDomains][DroopHistory];
-    longint        disturbed_start [$];
-    longint        disturbed_end   [$];
+    longint        commit_start    [$];
+    longint        commit_end      [$];
+    longint        freeze_start    [MaxDomains][$];
+    longint        freeze_end      [MaxDomains][$];
+    longint        fault_start     [$];
+    longint        fault_end       [$];
     int unsigned   fallback_steps  [MaxDomains];
     int unsigned   frozen_cycles   [MaxDomains];
 
@@ -136,7 +144,17 @@ package bdt_tb_check_pkg;
     int unsigned falls;
     int unsigned bound_checked;
     int unsigned bound_not_applicable;
+    int unsigned excused_commit;
+    int unsigned excused_own_freeze;
+    int unsigned excused_ahead_freeze;
+    int unsigned withdrawn_requests;
+    int unsigned checked_with_fault;
+    int unsigned checked_with_withdrawal;
+    longint      worst_checked_latency;
+    longint      worst_excused_latency;
     longint      worst_bound_margin;
+    longint      longest_latency[$];
+    string       longest_text[$];
 
     // Failures
     int unsigned errors;
@@ -189,6 +207,14 @@ package bdt_tb_check_pkg;
       falls               = 0;
       bound_checked       = 0;
       bound_not_applicable = 0;
+      excused_commit      = 0;
+      excused_own_freeze  = 0;
+      excused_ahead_freeze = 0;
+      withdrawn_requests  = 0;
+      checked_with_fault  = 0;
+      checked_with_withdrawal = 0;
+      worst_checked_latency = -1;
+      worst_excused_latency = -1;
       worst_bound_margin  = -1000000;
       droop_en            = 1'b1;
       for (int unsigned d = 0; d < MaxDomains; d++) begin
@@ -243,8 +269,8 @@ package bdt_tb_check_pkg;
     endfunction
 
     function void note_disturbed(input longint first, input longint last);
-      disturbed_start.push_back(first);
-      disturbed_end.push_back(last);
+      commit_start.push_back(first);
+      commit_end.push_back(last);
     endfunction
 
     function void fail(input string text);
@@ -315,6 +341,12 @@ package bdt_tb_check_pkg;
       end
       records.delete();
       withdrawals.delete();
+      withdrawn_module.delete();
+      withdrawn_registered.delete();
+      for (int unsigned d = 0; d < MaxDomains; d++) begin
+        freeze_start[d].delete();
+        freeze_end[d].delete();
+      end
       for (int unsigned d = 0; d < MaxDomains; d++) begin
         for (int unsigned i = 0; i < WindowLength; i++) step_history[d][i] = 0;
         fault[d]       = '0;
@@ -433,7 +465,6 @@ package bdt_tb_check_pkg;
 
         // A wake in PARKING that returns the module to ON drops its OFF request.
         if (state_last[m] == GateParking && state == GateOn && open_record[m] >= 0) begin
-          withdrawals.push_back(now);
           close_record(m, 1'b0, now, 1'b0);
         end
 
@@ -544,8 +575,8 @@ package bdt_tb_check_pkg;
     function void observe_droop(input logic [MaxDomains-1:0][1:0] throttle);
       bit faulty;
       bit frozen;
-      bit disturbed;
-      disturbed = 1'b0;
+      bit any_fault;
+      any_fault = 1'b0;
       for (int unsigned d = 0; d < num_domains; d++) begin
         faulty = (fault[d] != '0);
         frozen = (throttle[d] != 2'(ThrottleNone)) && !faulty;
@@ -576,16 +607,26 @@ package bdt_tb_check_pkg;
         frozen_history[d][0]   = frozen;
         throttle_history[d][0] = int'(throttle[d]);
         if (frozen) frozen_cycles[d]++;
-        if (faulty || frozen) disturbed = 1'b1;
+        if (faulty) any_fault = 1'b1;
+
+        // Freeze runs of each domain, for the latency bound
+        if (frozen) begin
+          if (freeze_end[d].size() > 0 && freeze_end[d][$] == cycle - 1) begin
+            freeze_end[d][$] = cycle;
+          end else begin
+            freeze_start[d].push_back(cycle);
+            freeze_end[d].push_back(cycle);
+          end
+        end
       end
 
-      // Runs of cycles with a freeze or a fault, for the latency bound
-      if (disturbed) begin
-        if (disturbed_end.size() > 0 && disturbed_end[$] == cycle - 1) begin
-          disturbed_end[$] = cycle;
+      // Runs with a fault in any domain, reported with the checked requests
+      if (any_fault) begin
+        if (fault_end.size() > 0 && fault_end[$] == cycle - 1) begin
+          fault_end[$] = cycle;
         end else begin
-          disturbed_start.push_back(cycle);
-          disturbed_end.push_back(cycle);
+          fault_start.push_back(cycle);
+          fault_end.push_back(cycle);
         end
       end
     endfunction
@@ -834,7 +875,6 @@ package bdt_tb_check_pkg;
         reissued = records[index].on ? (on_req && !on_req_last[m])
                                      : (off_req && !off_req_last[m]);
         if (!present || reissued) begin
-          withdrawals.push_back(now);
           close_record(m, records[index].on, now, 1'b0);
         end
       end
@@ -969,11 +1009,52 @@ package bdt_tb_check_pkg;
       records[index].granted  = granted;
       records[index].finished = when;
       open_record[m] = -1;
-      if (granted) check_bound(index);
+      if (granted) begin
+        check_bound(index);
+      end else begin
+        withdrawn_requests++;
+        withdrawals.push_back(when);
+        withdrawn_module.push_back(m);
+        withdrawn_registered.push_back(records[index].registered);
+      end
     endfunction
 
-    // Grant bound a + T + 9 + 9 Q, with Q the requests pending in a + T that come
-    // first in the age order (older, or as old with a smaller module number).
+    // Grant bound a + T + 9 + 9 Q, with Q the eligible requests in a + T that
+    // come first in the age order (older, or as old with a smaller module
+    // number). Every grant is checked unless its interval holds a commit, a
+    // freeze of one of its module's domains, or a freeze that starts or ends in
+    // a domain of a request ahead of it while that request is open. A domain
+    // of a request ahead that stays frozen through the interval takes that
+    // request out of Q. The freeze reaches S1 a cycle after throttle_o, and the
+    // intervals start three cycles early to cover the pipeline.
+    local function bit run_overlaps(input longint run_first, input longint run_last,
+                                    input longint first, input longint last);
+      return run_first <= last && run_last >= first;
+    endfunction
+
+    local function string freeze_text(input int unsigned d, input int i);
+      return $sformatf("domain %0d frozen from cycle %0d for %0d cycles", d, freeze_start[d][i],
+                       freeze_end[d][i] - freeze_start[d][i] + 1);
+    endfunction
+
+    local function void keep_longest(input longint latency, input string text);
+      int position;
+      position = longest_latency.size();
+      for (int i = 0; i < longest_latency.size(); i++) begin
+        if (latency > longest_latency[i]) begin
+          position = i;
+          break;
+        end
+      end
+      if (position >= 6) return;
+      longest_latency.insert(position, latency);
+      longest_text.insert(position, text);
+      if (longest_latency.size() > 6) begin
+        void'(longest_latency.pop_back());
+        void'(longest_text.pop_back());
+      end
+    endfunction
+
     function void check_bound(input int index);
       request_record_t record;
       request_record_t other;
@@ -981,12 +1062,24 @@ package bdt_tb_check_pkg;
       longint          probe;
       longint          bound;
       longint          latency;
+      longint          first;
+      longint          last;
       int unsigned     older;
-      bit              withdrawn;
+      int unsigned     module_id;
+      int unsigned     d;
+      bit              ahead;
+      bit              constant;
+      bit              faulted;
+      bit              overtaken;
+      string           excuse;
+      string           held;
+      string           through;
 
       record    = records[index];
+      module_id = record.module_id;
       threshold = longint'(cfg.global_cfg.aging_threshold);
       latency   = record.finished - record.registered;
+      first     = record.registered - 3;
       if (latency > worst_grant_latency) begin
         worst_grant_latency = latency;
         worst_grant_module  = int'(record.module_id);
@@ -997,50 +1090,117 @@ package bdt_tb_check_pkg;
         worst_wake_module  = int'(record.module_id);
       end
 
-      probe = record.registered + threshold;
-      older = 0;
-      foreach (records[i]) begin
-        other = records[i];
-        if (i == index || other.registered > probe) continue;
-        if (other.done && other.finished <= probe) continue;
-        if (other.registered < record.registered ||
-            (other.registered == record.registered && other.module_id < record.module_id)) begin
-          older++;
+      // commit
+      excuse = "";
+      held   = "";
+      foreach (commit_start[i]) begin
+        if (excuse == "" && run_overlaps(commit_start[i], commit_end[i], first, record.finished)) begin
+          excuse = $sformatf("commit from cycle %0d to its swap in cycle %0d", commit_start[i],
+                             commit_end[i] - 1);
+          excused_commit++;
         end
       end
+
+      // freeze of an own domain
+      for (int unsigned k = 0; k < member_count[module_id]; k++) begin
+        d = member_domain[module_id][k];
+        foreach (freeze_start[d][i]) begin
+          if (!run_overlaps(freeze_start[d][i], freeze_end[d][i], first, record.finished)) continue;
+          if (held == "") held = freeze_text(d, i);
+          if (excuse == "") begin
+            excuse = $sformatf("freeze of own %s", freeze_text(d, i));
+            excused_own_freeze++;
+          end
+        end
+      end
+
+      // requests ahead: a freeze that changes excuses, one that holds takes
+      // the request out of Q
+      probe = record.registered + threshold;
+      older = 0;
+      foreach (records[j]) begin
+        other = records[j];
+        if (j == index) continue;
+        ahead = other.registered < record.registered ||
+                (other.registered == record.registered && other.module_id < record.module_id);
+        if (!ahead || (other.done && other.finished < record.registered)) continue;
+        last     = (other.done && other.finished < record.finished) ? other.finished : record.finished;
+        constant = 1'b0;
+        for (int unsigned k = 0; k < member_count[other.module_id]; k++) begin
+          d = member_domain[other.module_id][k];
+          foreach (freeze_start[d][i]) begin
+            if (!run_overlaps(freeze_start[d][i], freeze_end[d][i], first, last)) continue;
+            if (freeze_start[d][i] < first && freeze_end[d][i] >= last) begin
+              constant = 1'b1;
+            end else if (excuse == "") begin
+              excuse = $sformatf("freeze of %s, of module %0d ahead", freeze_text(d, i),
+                                 other.module_id);
+              excused_ahead_freeze++;
+            end
+          end
+        end
+        if (other.registered > probe || (other.done && other.finished <= probe) || constant) continue;
+        older++;
+      end
+
+      // Ages saturate at 255, so a later request of a smaller module that
+      // reaches 255 before the grant comes ahead and takes a slot.
+      foreach (records[j]) begin
+        other = records[j];
+        if (other.registered <= record.registered || other.module_id >= module_id) continue;
+        if (other.registered + 255 > record.finished) continue;
+        if (other.done && other.finished < other.registered + 255) continue;
+        older++;
+      end
       bound = probe + 9 + 9 * longint'(older);
+
+      through   = "";
+      faulted   = 1'b0;
+      overtaken = 1'b0;
+      foreach (fault_start[i]) begin
+        if (!faulted && run_overlaps(fault_start[i], fault_end[i], first, record.finished)) begin
+          faulted = 1'b1;
+          through = $sformatf("; a sensor fault from cycle %0d", fault_start[i]);
+        end
+      end
+      foreach (withdrawals[i]) begin
+        if (withdrawals[i] < record.registered || withdrawals[i] > record.finished) continue;
+        if (withdrawn_registered[i] < record.registered ||
+            (withdrawn_registered[i] == record.registered && withdrawn_module[i] < module_id)) begin
+          overtaken = 1'b1;
+          through   = {through, $sformatf("; module %0d ahead withdrew in cycle %0d",
+                                          withdrawn_module[i], withdrawals[i])};
+          break;
+        end
+      end
+      keep_longest(latency, $sformatf("module %0d %s request registered in %0d granted in %0d after %0d cycles, bound %0d (Q = %0d): %s%s%s",
+                                      module_id, record.on ? "ON" : "OFF", record.registered,
+                                      record.finished, latency, bound, older,
+                                      (excuse == "") ? "checked" : excuse,
+                                      (held == "" || held == excuse) ? "" : {"; held by ", held},
+                                      through));
+
+      if (excuse != "") begin
+        bound_not_applicable++;
+        if (latency > worst_excused_latency) worst_excused_latency = latency;
+        if (record.finished > bound) begin
+          $display("NOTE: module %0d %s request registered in %0d granted in %0d, past the bound %0d; the bound does not apply: %s",
+                   module_id, record.on ? "ON" : "OFF", record.registered, record.finished, bound,
+                   excuse);
+        end
+        return;
+      end
+      bound_checked++;
+      if (faulted) checked_with_fault++;
+      if (overtaken) checked_with_withdrawal++;
+      if (latency > worst_checked_latency) worst_checked_latency = latency;
       if (bound - record.finished < worst_bound_margin || worst_bound_margin == -1000000) begin
         worst_bound_margin = bound - record.finished;
       end
-      bound_checked++;
       if (record.finished <= bound) return;
-
-      foreach (disturbed_start[i]) begin
-        if (disturbed_start[i] <= record.finished && disturbed_end[i] >= record.registered - 3) begin
-          bound_not_applicable++;
-          $display("NOTE: module %0d %s request registered in %0d granted in %0d, past the bound %0d; a domain was frozen or faulty in the interval, so the bound does not apply",
-                   record.module_id, record.on ? "ON" : "OFF", record.registered,
-                   record.finished, bound);
-          return;
-        end
-      end
-
-      withdrawn = 1'b0;
-      foreach (withdrawals[i]) begin
-        if (withdrawals[i] >= record.registered && withdrawals[i] <= record.finished) begin
-          withdrawn = 1'b1;
-        end
-      end
-      if (withdrawn) begin
-        bound_not_applicable++;
-        $display("NOTE: module %0d %s request registered in %0d granted in %0d, past the bound %0d; an OFF request was withdrawn in the interval, so the bound does not apply",
-                 record.module_id, record.on ? "ON" : "OFF", record.registered, record.finished,
-                 bound);
-        return;
-      end
-      fail($sformatf("module %0d %s request registered in %0d granted in %0d, bound %0d (Q = %0d)",
-                     record.module_id, record.on ? "ON" : "OFF", record.registered,
-                     record.finished, bound, older));
+      fail($sformatf("module %0d %s request registered in %0d granted in %0d, bound %0d (Q = %0d)%s",
+                     module_id, record.on ? "ON" : "OFF", record.registered,
+                     record.finished, bound, older, through));
     endfunction
 
     // Keep records that a later bound can still count.
@@ -1060,10 +1220,22 @@ package bdt_tb_check_pkg;
       end
       while (withdrawals.size() > 0 && withdrawals[0] < oldest_open - 8) begin
         void'(withdrawals.pop_front());
+        void'(withdrawn_module.pop_front());
+        void'(withdrawn_registered.pop_front());
       end
-      while (disturbed_end.size() > 1 && disturbed_end[0] < oldest_open - 8) begin
-        void'(disturbed_start.pop_front());
-        void'(disturbed_end.pop_front());
+      while (commit_end.size() > 0 && commit_end[0] < oldest_open - 8) begin
+        void'(commit_start.pop_front());
+        void'(commit_end.pop_front());
+      end
+      while (fault_end.size() > 1 && fault_end[0] < oldest_open - 8) begin
+        void'(fault_start.pop_front());
+        void'(fault_end.pop_front());
+      end
+      for (int unsigned d = 0; d < MaxDomains; d++) begin
+        while (freeze_end[d].size() > 1 && freeze_end[d][0] < oldest_open - 8) begin
+          void'(freeze_start[d].pop_front());
+          void'(freeze_end[d].pop_front());
+        end
       end
     endfunction
 
@@ -1081,6 +1253,21 @@ package bdt_tb_check_pkg;
     function void report(input string prefix);
       $display("%s checked requests %0d, bound not applicable %0d, clock rises %0d, falls %0d",
                prefix, bound_checked, bound_not_applicable, rises, falls);
+      $display("%s grant latency: checked %0d grants, worst wait %0d cycles, least margin %0d cycles",
+               prefix, bound_checked, worst_checked_latency, worst_bound_margin);
+      $display("%s grant latency: checked through a sensor fault %0d, through a withdrawal ahead %0d",
+               prefix, checked_with_fault, checked_with_withdrawal);
+      $display("%s grant latency: excused %0d grants: commit in the interval", prefix,
+               excused_commit);
+      $display("%s grant latency: excused %0d grants: freeze of an own domain", prefix,
+               excused_own_freeze);
+      $display("%s grant latency: excused %0d grants: freeze starting or ending in a domain of a request ahead",
+               prefix, excused_ahead_freeze);
+      $display("%s grant latency: withdrawn by their own module %0d requests", prefix,
+               withdrawn_requests);
+      foreach (longest_text[i]) begin
+        $display("%s grant latency: longest wait %0d: %s", prefix, i + 1, longest_text[i]);
+      end
       $display("%s domain  step up  step down  window up  window down", prefix);
       for (int unsigned d = 0; d < num_domains; d++) begin
         $display("%s %6d  %7d  %9d  %9d  %11d", prefix, d, worst_step_up[d], worst_step_down[d],

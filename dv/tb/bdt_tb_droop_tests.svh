@@ -748,7 +748,9 @@ endtask
 // Random traffic and random sensors in every domain: droops of every depth,
 // spikes and, in some rounds, faults. Rounds end in a reset, which clears the
 // fault flags. The model predicts throttle_o and every clock. With
-// +traffic=certain only the modules with one enabled domain are driven.
+// +traffic=certain only the modules with one enabled domain are driven. With
+// +disturb=allowed the sensors carry no droop and every round has faults, so
+// the grant bound is checked through fallbacks on nearly every grant.
 task automatic test_droop_random();
   int unsigned cycles;
   int unsigned rounds;
@@ -756,9 +758,14 @@ task automatic test_droop_random();
   int unsigned faulty_domains;
   int unsigned fallback_steps;
   string       traffic;
+  string       disturb;
   bit          certain_only;
+  bit          allowed_only;
   if (!$value$plusargs("traffic=%s", traffic)) traffic = "all";
   certain_only = (traffic == "certain");
+  if (!$value$plusargs("disturb=%s", disturb)) disturb = "all";
+  if (disturb != "all" && disturb != "allowed") fail($sformatf("unknown +disturb=%s", disturb));
+  allowed_only = (disturb == "allowed");
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
   if (!$value$plusargs("hint_per_mille=%d", hint_per_mille)) hint_per_mille = 30;
   cycle_limit     = cycles + 40000;
@@ -773,6 +780,10 @@ task automatic test_droop_random();
     droop_per_mille = $urandom_range(8, 1);
     spike_per_mille = $urandom_range(3, 0);
     fault_per_mille = (round % 2 == 1) ? $urandom_range(2, 1) : 0;
+    if (allowed_only) begin
+      droop_per_mille = 0;
+      fault_per_mille = $urandom_range(2, 1);
+    end
     for (int unsigned d = 0; d < NumDomains; d++) sensor_mode[d] = SensorRandom;
     for (int unsigned i = 0; i < 2500 && cycle < cycles; i++) begin
       tick();
@@ -797,7 +808,7 @@ task automatic test_droop_random();
   figure("throttle_domain_cycles", throttle_cycles, "");
   figure("faulty_domain_rounds", faulty_domains, "");
   figure("fallback_steps_checked", fallback_steps, "");
-  if (DROOP_EN && throttle_cycles == 0) fail("no throttle in the whole run");
+  if (DROOP_EN && !allowed_only && throttle_cycles == 0) fail("no throttle in the whole run");
   if (!DROOP_EN && throttle_cycles != 0) fail("throttle without the droop loop");
   report_figures();
 endtask
