@@ -729,9 +729,10 @@ changes nothing ahead of it.
 
 Ages saturate at 255. A request registered after *a* by a module of a
 smaller number that reaches age 255 while the request still waits is ahead
-of it from then on, and each such request adds 9 cycles to the bound. This
-needs a wait of more than 255 cycles, so it matters only when *T* + 9 + 9 x
-*Q* is above 255.
+of it from then on. It becomes urgent in the middle of another module's
+slot and ends that slot early, so each such request adds two slots, 18
+cycles, to the bound. This needs a wait of more than 255 cycles, so it
+matters only when *T* + 9 + 9 x *Q* is above 255.
 
 The formal build targets a bound of 48 cycles from request to grant over the
 following class: the formal floorplan, every weight, budget, enable and

@@ -125,8 +125,8 @@ package bdt_adm_check_pkg;
     ExcuseAheadFreeze
   } latency_excuse_e;
 
-  localparam int unsigned ExcuseCount  = 4;
-  localparam int unsigned LongestKept  = 6;
+  localparam int unsigned ExcuseCount = 4;
+  localparam int unsigned LongestKept = 6;
 
   // A request lives from the first cycle it is in the request register to its
   // grant. Its bound a + T + 9 + 9 x Q is fixed in cycle a + T, with Q the
@@ -134,7 +134,8 @@ package bdt_adm_check_pkg;
   // unless the interval holds a hold or a swap, a freeze of one of the
   // module's own domains, or a freeze that starts or ends in a domain of a
   // request ahead of it. Fallbacks and the withdrawals of other modules are
-  // checked through.
+  // checked through, and a later request that passes it at the age limit
+  // adds a slot.
   class bdt_adm_latency_checker;
 
     local int unsigned num_modules;
@@ -161,9 +162,7 @@ package bdt_adm_check_pkg;
 
     // Freeze and hold runs, for the reports
     local int          freeze_from [MaxDomains];
-    local int          freeze_last [MaxDomains];
     local int          hold_from;
-    local int          hold_last;
     local int          ended_domain[$];
     local int          ended_start [$];
     local int          ended_end   [$];
@@ -192,7 +191,7 @@ package bdt_adm_check_pkg;
       checked               = 0;
       unchecked             = 0;
       withdrawn             = 0;
-      checked_with_fallback = 0;
+      checked_with_fallback   = 0;
       checked_with_withdrawal = 0;
       worst_latency         = 0;
       worst_checked_latency = 0;
@@ -214,10 +213,8 @@ package bdt_adm_check_pkg;
       end
       for (int d = 0; d < MaxDomains; d++) begin
         freeze_from[d] = -1;
-        freeze_last[d] = -1;
       end
       hold_from = -1;
-      hold_last = -1;
       ended_domain.delete();
       ended_start.delete();
       ended_end.delete();
@@ -463,14 +460,14 @@ package bdt_adm_check_pkg;
       end
 
       // Ages saturate, so a later request of a smaller module that reaches
-      // the limit comes ahead of every waiting request of its age and takes
-      // a slot.
+      // the limit comes ahead of every waiting request of its age. It takes
+      // its own slot and can cut short the slot of the urgent module.
       for (int other = 0; other < int'(num_modules); other++) begin
         if (!is_open(other) || t - start[other] != int'(AgeSaturation)) continue;
         for (int m = other + 1; m < int'(num_modules); m++) begin
           if (!is_open(m) || deadline[m] < 0 || start[m] >= start[other]) continue;
-          ahead[m]++;
-          deadline[m] += int'(LatencySlots);
+          ahead[m] += 2;
+          deadline[m] += 2 * int'(LatencySlots);
         end
       end
 

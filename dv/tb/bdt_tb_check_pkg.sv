@@ -1144,13 +1144,14 @@ package bdt_tb_check_pkg;
       end
 
       // Ages saturate at 255, so a later request of a smaller module that
-      // reaches 255 before the grant comes ahead and takes a slot.
+      // reaches 255 before the grant comes ahead. It takes its own slot and
+      // can cut short the slot of the urgent module.
       foreach (records[j]) begin
         other = records[j];
         if (other.registered <= record.registered || other.module_id >= module_id) continue;
         if (other.registered + 255 > record.finished) continue;
         if (other.done && other.finished < other.registered + 255) continue;
-        older++;
+        older += 2;
       end
       bound = probe + 9 + 9 * longint'(older);
 
