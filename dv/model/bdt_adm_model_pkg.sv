@@ -437,7 +437,8 @@ package bdt_adm_model_pkg;
           fit[d][e] = 1'b0;
           if (!is_candidate(d, e) || freeze_q[d] || fallback_q[d] || hold) continue;
           fit[d][e] = weight_at(d, e) <= int'(cfg[d].normal.up) &&
-                      weight_at(d, e) + suffix_up(d, step[d]) <= int'(cfg[d].normal.window_up);
+                      weight_at(d, e) + suffix_up(d, step[d]) <= int'(cfg[d].normal.window_up) &&
+                      weight_at(d, e) + suffix_low(d, step[d]) >= -int'(cfg[d].normal.window_down);
         end
       end
 
