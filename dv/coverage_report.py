@@ -5,13 +5,13 @@
 
 import argparse
 import re
-import shlex
 import subprocess
 import sys
 from collections import defaultdict
 from pathlib import Path
 
-ROOT = Path(__file__).resolve().parent.parent
+from run_tests import ROOT, ListError, load_benches, load_regression, read_rows, relative
+
 MINIMUM = 90.0
 PAIR_PATTERN = re.compile(r"\b([a-z][a-z0-9_]*) / ([a-z][a-z0-9_]*)"
                           r"((?:(?:, *| and )[a-z][a-z0-9_]*\b(?! /))*)")
@@ -24,31 +24,6 @@ class ReportError(Exception):
 # ============================================================================
 # Inputs
 # ============================================================================
-
-def relative(path):
-    try:
-        return str(Path(path).resolve().relative_to(ROOT))
-    except ValueError:
-        return str(path)
-
-
-def read_table(path, min_fields, layout):
-    if not path.is_file():
-        raise ReportError(f"{relative(path)} is missing")
-    rows = []
-    for number, text in enumerate(path.read_text().splitlines(), 1):
-        text = text.strip()
-        if not text or text.startswith("#"):
-            continue
-        try:
-            fields = shlex.split(text)
-        except ValueError as error:
-            raise ReportError(f"{relative(path)}:{number}: cannot parse ({error})")
-        if len(fields) < min_fields:
-            raise ReportError(f"{relative(path)}:{number}: expected '{layout}', got '{text}'")
-        rows.append((f"{relative(path)}:{number}", fields))
-    return rows
-
 
 def rtl_sources(filelist):
     sources = []
@@ -63,14 +38,14 @@ def rtl_sources(filelist):
     return sources
 
 
-def read_run(coverage_dir, regression):
+def read_run(coverage_dir, benches, regression):
     """Tests of the coverage run and their data files; the run must be the whole regression."""
-    rows = read_table(coverage_dir / "run.tsv", 6, "bench test seed status seconds coverage")
+    rows = read_rows(coverage_dir / "run.tsv", 6, "bench test seed status seconds coverage")
     run = {}
     for _, fields in rows:
         run[(fields[0], fields[1], int(fields[2]))] = {"status": fields[3], "data": fields[5]}
-    listed = [(fields[0], fields[1], int(fields[2])) for _, fields in
-              read_table(regression, 3, "bench test seed [plusargs]")]
+    listed = [(entry["bench"], entry["test"], entry["seed"])
+              for entry in load_regression(regression, load_benches(benches))]
     missing = [key for key in listed if key not in run]
     if missing:
         raise ReportError(f"the coverage run holds {len(listed) - len(missing)} of the "
@@ -140,7 +115,7 @@ def load_exclusions(path, sources):
     """Excluded line ranges per file, each with its reason and the lines it matched."""
     exclusions = []
     layout = "file first-line-text last-line-text|- reason"
-    for where, fields in read_table(path, 4, layout):
+    for where, fields in read_rows(path, 4, layout):
         source, first, last = fields[:3]
         reason = " ".join(fields[3:])
         if source not in sources:
@@ -172,7 +147,7 @@ def excluded_by(exclusions, source, line):
 def load_known_misses(path):
     """Figures under the requirement and covers never hit that may land, with reasons."""
     known = {}
-    for where, fields in read_table(path, 3, "item figure reason"):
+    for where, fields in read_rows(path, 3, "item figure reason"):
         if not re.fullmatch(r"(total|rtl/[\w.]+\.sv):(lines|branches)|cover:[\w./]+:[\w.]+",
                             fields[0]):
             raise ReportError(f"{where}: '{fields[0]}' is not FILE:lines, FILE:branches, "
@@ -390,6 +365,7 @@ def main():
     parser = argparse.ArgumentParser(description="Merge the coverage of a regression run and "
                                                  "check it against the required figures.")
     parser.add_argument("--build-dir", default="build/regress")
+    parser.add_argument("--benches", default="dv/benches.list")
     parser.add_argument("--regression", default="dv/regression.list")
     parser.add_argument("--filelist", default="rtl/bdt.f")
     parser.add_argument("--exclusions", default="dv/coverage_exclusions.list")
@@ -405,14 +381,14 @@ def main():
             raise ReportError(f"{relative(coverage_dir)} is missing; run make test COVERAGE=1 "
                               f"first")
         sources = rtl_sources(ROOT / args.filelist)
-        run = read_run(coverage_dir, ROOT / args.regression)
+        run = read_run(coverage_dir, ROOT / args.benches, ROOT / args.regression)
         exclusions = load_exclusions(ROOT / args.exclusions, sources)
         plan = plan_tests(ROOT / args.review, ROOT / args.readme,
                           {(key[0], key[1]) for key in run})
         known = load_known_misses(ROOT / args.known_misses)
         report, failures, misses, figures = build_report(coverage_dir, run, sources, exclusions,
                                                          plan, args.minimum)
-    except ReportError as error:
+    except (ReportError, ListError) as error:
         print(f"COVERAGE FAILED: {error}")
         return 1
 

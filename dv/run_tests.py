@@ -37,6 +37,7 @@ COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt",
                  "-MAKEFLAGS", "OPT_FAST=-O1"]
 
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_][A-Za-z0-9_.-]*$")
+PLUSARG_PATTERN = re.compile(r"^\+\w+=")
 ERROR_PATTERN = re.compile(r"%Error|TEST FAILED|Assertion failed")
 ASSERTION_PATTERN = re.compile(r"\bassertion\b.*\bfailed\b", re.IGNORECASE)
 
@@ -79,12 +80,20 @@ def parse_seed(where, text):
 
 
 def load_benches(path):
+    """Benches by name. Options of the form +name=value are plusargs of every test
+    of the bench, the rest go to Verilator, and benches that differ only in
+    plusargs share the build of the first of them."""
     benches = {}
+    builds = {}
     for where, fields in read_rows(path, 3, "name top_module filelist [options]"):
         name, top, filelist = fields[:3]
         if not NAME_PATTERN.match(name) or name in benches:
             raise ListError(f"{where}: bench name '{name}' is invalid or repeated")
-        benches[name] = {"top": top, "filelist": filelist, "options": fields[3:]}
+        plusargs = [option for option in fields[3:] if PLUSARG_PATTERN.match(option)]
+        options = [option for option in fields[3:] if option not in plusargs]
+        build = builds.setdefault((top, filelist, tuple(options)), name)
+        benches[name] = {"top": top, "filelist": filelist, "options": options,
+                         "plusargs": plusargs, "build": build}
     return benches
 
 
@@ -105,7 +114,8 @@ def load_regression(path, benches):
         if (bench, test, seed) in seen:
             raise ListError(f"{where}: {bench} {test} {seed} is listed twice")
         seen.add((bench, test, seed))
-        tests.append({"bench": bench, "test": test, "seed": seed, "plusargs": plusargs})
+        tests.append({"bench": bench, "test": test, "seed": seed,
+                      "plusargs": benches[bench]["plusargs"] + plusargs})
     return tests
 
 
@@ -153,24 +163,6 @@ def kill_running():
                 os.killpg(process.pid, signal.SIGKILL)
             except ProcessLookupError:
                 pass
-
-
-def source_size(root, filelist, seen=None):
-    """Bytes of the sources named by a file list and the lists it includes."""
-    seen = set() if seen is None else seen
-    path = root / filelist
-    if path in seen or not path.is_file():
-        return 0
-    seen.add(path)
-    total = 0
-    words = path.read_text(errors="replace").split()
-    for index, word in enumerate(words):
-        if word == "-f" and index + 1 < len(words):
-            total += source_size(root, words[index + 1], seen)
-        elif not word.startswith(("-", "+")) and (index == 0 or words[index - 1] != "-f"):
-            source = root / word
-            total += source.stat().st_size if source.is_file() else 0
-    return total
 
 
 def build_bench(name, bench, root, build_dir, log_dir, coverage=False):
@@ -237,9 +229,9 @@ def relative(path):
 def run_all(benches, tests, root, build_dir, log_dir, timeout, build_jobs, test_jobs, report,
             coverage_dir=None):
     """Build the benches the tests need and run the tests; report(entry, result) per test."""
-    # The largest benches take longest to build, so they start first.
-    needed = sorted({entry["bench"] for entry in tests},
-                    key=lambda name: (-source_size(root, benches[name]["filelist"]), name))
+    # Builds start in the order of the bench list, which puts the longest first.
+    order = list(benches)
+    needed = sorted({benches[entry["bench"]]["build"] for entry in tests}, key=order.index)
     coverage = coverage_dir is not None
     results = []
     with ThreadPoolExecutor(build_jobs) as builders, ThreadPoolExecutor(test_jobs) as runners:
@@ -256,10 +248,14 @@ def run_all(benches, tests, root, build_dir, log_dir, timeout, build_jobs, test_
                     report(item, result)
                     continue
                 binary, message = future.result()
+                shared = sorted({entry["bench"] for entry in tests
+                                 if benches[entry["bench"]]["build"] == item} - {item})
+                if shared:
+                    message += f", shared by {', '.join(shared)}"
                 print(f"BUILD {'OK  ' if binary else 'FAIL'}  {item}  {message}", flush=True)
-                for entry in (entry for entry in tests if entry["bench"] == item):
+                for entry in (entry for entry in tests if benches[entry["bench"]]["build"] == item):
                     if binary is None:
-                        result = {"status": "fail", "reason": f"bench {item} did not build",
+                        result = {"status": "fail", "reason": f"build {item} failed",
                                   "figures": [], "log": "", "seconds": 0.0}
                         results.append((entry, result))
                         report(entry, result)

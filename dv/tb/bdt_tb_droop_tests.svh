@@ -185,7 +185,7 @@ endfunction
 function automatic bit module_in_domain(input int unsigned m, input int unsigned d);
   for (int unsigned e = 0; e < NumEntries; e++) begin
     if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == m &&
-        ResetConfig.domain[d].entry[e].enable) begin
+        setup_cfg.domain[d].entry[e].enable) begin
       return 1'b1;
     end
   end
@@ -234,7 +234,7 @@ function automatic void certain_traffic();
 endfunction
 
 function automatic int unsigned droop_persistence();
-  return (ResetConfig.droop_cfg.persistence == 0) ? 1 : int'(ResetConfig.droop_cfg.persistence);
+  return (setup_cfg.droop_cfg.persistence == 0) ? 1 : int'(setup_cfg.droop_cfg.persistence);
 endfunction
 
 // ============================================================================
@@ -417,8 +417,8 @@ task automatic test_droop_l4_fault_kinds();
   flag_cycle[0] = fault_start + 1;
   flag_cycle[1] = fault_start + 1;
   flag_cycle[2] = fault_start + 1;
-  flag_cycle[3] = fault_start + longint'(ResetConfig.droop_cfg.stuck_count);
-  flag_cycle[4] = fault_start + longint'(ResetConfig.droop_cfg.missing_count);
+  flag_cycle[3] = fault_start + longint'(setup_cfg.droop_cfg.stuck_count);
+  flag_cycle[4] = fault_start + longint'(setup_cfg.droop_cfg.missing_count);
   flag_cycle[5] = fault_start + 1;
 
   while (cycle < fault_start + 400) begin
@@ -522,7 +522,7 @@ task automatic l6_case(input int fault_offset, input longint expected_second);
 endtask
 
 task automatic test_droop_l6_fallback_mid_window();
-  if (SETUP != SetupDefault) fail("droop_l6_fallback_mid_window needs the default configuration");
+  if (setup != SetupDefault) fail("droop_l6_fallback_mid_window needs the default configuration");
   cycle_limit = 20000;
   reset_for(3);
   ticks(30);
@@ -560,7 +560,7 @@ task automatic test_droop_stuck_mid_scale();
   logic [MaxModules-1:0] last;
   throttle_e             seen;
   string                 levels;
-  if (SETUP != SetupDefault) fail("droop_stuck_mid_scale needs the default configuration");
+  if (setup != SetupDefault) fail("droop_stuck_mid_scale needs the default configuration");
   cycle_limit  = 40000;
   stuck_domain = 4;
   reference    = 12;
@@ -576,7 +576,7 @@ task automatic test_droop_stuck_mid_scale();
   sensor_at(reference, SensorTrace, 0);
   trace_start = cycle + 1;
   stick_cycle = trace_start + 104;
-  flag_cycle  = stick_cycle + longint'(ResetConfig.droop_cfg.stuck_count);
+  flag_cycle  = stick_cycle + longint'(setup_cfg.droop_cfg.stuck_count);
   rise                  = -1;
   reference_rise        = -1;
   reference_heavy       = 0;
@@ -667,12 +667,12 @@ task automatic test_droop_l2_frozen_refusal();
   longint      margin;
   int unsigned older;
   int unsigned freeze_cycles;
-  if (SETUP != SetupDroop) fail("droop_l2_frozen_refusal needs the droop bench");
+  if (setup != SetupDroop) fail("droop_l2_frozen_refusal needs the droop bench");
   if (!$value$plusargs("freeze_cycles=%d", freeze_cycles)) freeze_cycles = 600;
   cycle_limit = 20000;
   modules   = '{L2ModuleU, L2ModuleX, L2ModuleY, L2ModuleZ};
   names     = '{"U", "X", "Y", "Z"};
-  threshold = longint'(ResetConfig.global_cfg.aging_threshold);
+  threshold = longint'(setup_cfg.global_cfg.aging_threshold);
   reset_for(3);
   ticks(30);
 

@@ -29,12 +29,12 @@ function automatic int unsigned prog_position(input int unsigned row);
 endfunction
 
 function automatic int unsigned prog_settle(input int unsigned m);
-  return (ResetConfig.module_cfg[m].settle == 0) ? 1 : int'(ResetConfig.module_cfg[m].settle);
+  return (setup_cfg.module_cfg[m].settle == 0) ? 1 : int'(setup_cfg.module_cfg[m].settle);
 endfunction
 
 function automatic int unsigned prog_threshold(input int unsigned m);
   int unsigned threshold;
-  threshold = int'(ResetConfig.module_cfg[m].idle_threshold);
+  threshold = int'(setup_cfg.module_cfg[m].idle_threshold);
   return (threshold < IdleMin) ? IdleMin : threshold;
 endfunction
 
@@ -195,7 +195,7 @@ task automatic prog_walk_rows(input bit [MaxProgressive-1:0] rows, input bit use
     last_wake[r]   = start;
     // A hint on a lone OFF module takes the bypass; demand passes deglitch and
     // the request register.
-    first_grant[r] = use_hint ? start + 1 : start + int'(ResetConfig.module_cfg[m].deglitch) + 2;
+    first_grant[r] = use_hint ? start + 1 : start + int'(setup_cfg.module_cfg[m].deglitch) + 2;
   end
 
   // Walk up, release two cycles after available_o, walk down
@@ -229,7 +229,7 @@ task automatic prog_walk_rows(input bit [MaxProgressive-1:0] rows, input bit use
     m = prog_module(r);
     n = prog_steps(r);
     expiry = prog_max(last_wake[r] + prog_threshold(m),
-                      avail_rise[r] + int'(ResetConfig.module_cfg[m].residency));
+                      avail_rise[r] + int'(setup_cfg.module_cfg[m].residency));
     $display("  row %0d module %0d (%0d steps, %s): first grant %0d, available %0d to %0d, idle expiry %0d",
              r, m, n, prog_wake_name(use_hint), first_grant[r], avail_rise[r],
              avail_fall[r], expiry);
@@ -383,7 +383,7 @@ endtask
 
 task automatic test_l5_walk_back();
   int unsigned rows [2];
-  if (SETUP != SetupProg) fail("l5_walk_back needs the progressive configuration");
+  if (setup != SetupProg) fail("l5_walk_back needs the progressive configuration");
   cycle_limit = 20000;
   reset_for(3);
   ticks(30);
@@ -429,7 +429,7 @@ task automatic reversal_on_case(input int unsigned row, input int unsigned j,
   while (cycle < start + j) prog_tick();
   set_access(m, 1'b0);
   expiry     = start + j + prog_threshold(m);
-  first_step = start + int'(ResetConfig.module_cfg[m].deglitch) + 3;
+  first_step = start + int'(setup_cfg.module_cfg[m].deglitch) + 3;
   while (cycle < expiry - 1) prog_tick();
 
   // Model view of the coming cycle t: walking up, step registered, step in flight
@@ -480,13 +480,13 @@ task automatic test_prog_reversal_on();
   int unsigned situations [4];
   int unsigned m;
   int unsigned last_j;
-  if (SETUP != SetupProg) fail("prog_reversal_on needs the progressive configuration");
+  if (setup != SetupProg) fail("prog_reversal_on needs the progressive configuration");
   cycle_limit = 100000;
   reset_for(3);
   ticks(30);
   for (int unsigned r = 0; r < NumProgressive; r++) begin
     m = prog_module(r);
-    if (ResetConfig.module_cfg[m].residency != 0) fail("prog_reversal_on needs a residency of 0");
+    if (setup_cfg.module_cfg[m].residency != 0) fail("prog_reversal_on needs a residency of 0");
     situations = '{0, 0, 0, 0};
     last_j = 3 * (prog_steps(r) - 1) + prog_settle(m) + 3;
     for (int unsigned j = 0; j <= last_j; j++) reversal_on_case(r, j, situations);
@@ -628,7 +628,7 @@ task automatic test_prog_reversal_off();
   int unsigned m;
   int unsigned cases;
   bit          off_at_wake;
-  if (SETUP != SetupProg) fail("prog_reversal_off needs the progressive configuration");
+  if (setup != SetupProg) fail("prog_reversal_off needs the progressive configuration");
   cycle_limit = 200000;
   reset_for(3);
   ticks(30);
@@ -855,7 +855,7 @@ task automatic commit_walk(input int unsigned row, input int unsigned count,
   set_access(m, 1'b1);
   commit_tick(row);
   start       = cycle;
-  first_grant = start + int'(ResetConfig.module_cfg[m].deglitch) + 2;
+  first_grant = start + int'(setup_cfg.module_cfg[m].deglitch) + 2;
   while (!available_o[m]) begin
     commit_tick(row);
     if (cycle > start + 200) fail($sformatf("%s: module %0d not available", what, m));
@@ -894,7 +894,7 @@ task automatic commit_walk(input int unsigned row, input int unsigned count,
     if (cycle > release_cycle + 200) fail($sformatf("%s: module %0d did not walk down", what, m));
   end
   expiry = prog_max(release_cycle + prog_threshold(m),
-                    avail_rise + int'(ResetConfig.module_cfg[m].residency));
+                    avail_rise + int'(setup_cfg.module_cfg[m].residency));
   down_steps = commit_check_falls(row, steps, expiry, what);
   $display("  %s: %0d steps up, first grant %0d, available %0d, idle expiry %0d, %0d steps down, clock off %0d",
            what, steps, first_grant, avail_rise, expiry, down_steps, commit_fall[0][0]);
@@ -907,7 +907,7 @@ endtask
 
 task automatic test_l5_commit_count();
   longint swap;
-  if (SETUP != SetupProg) fail("l5_commit_count needs the progressive configuration");
+  if (setup != SetupProg) fail("l5_commit_count needs the progressive configuration");
   cycle_limit = 20000;
   reset_for(3);
   ticks(30);
@@ -940,7 +940,7 @@ task automatic test_prog_off_dropped_by_freeze();
   longint      last_high;
   longint      t0;
   longint      back_on;
-  if (SETUP != SetupDefault || !PROGRESSIVE_EN || !DROOP_EN || !PREEMPT_EN) begin
+  if (setup != SetupDefault || !PROGRESSIVE_EN || !DROOP_EN || !PREEMPT_EN) begin
     fail("prog_off_dropped_by_freeze needs the full build and the default configuration");
   end
   cycle_limit = 5000;

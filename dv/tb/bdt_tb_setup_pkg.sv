@@ -1,5 +1,5 @@
 // ============================================================================
-// bdt_tb_setup_pkg.sv : bench sizes, floorplans and reset configurations
+// bdt_tb_setup_pkg.sv : bench sizes, floorplans and configurations
 // ============================================================================
 
 package bdt_tb_setup_pkg;
@@ -15,6 +15,7 @@ package bdt_tb_setup_pkg;
   localparam int unsigned SetupB2      = 2;  // formal size, shared-module case B2
   localparam int unsigned SetupDroop   = 3;  // full size, refusal cycle of review case L2
   localparam int unsigned SetupProg    = 4;  // full size, progressive configuration below
+  localparam int unsigned SetupCount   = 5;
 
   // ==========================================================================
   // Test configuration

@@ -112,6 +112,7 @@ task automatic test_reset_mid_traffic();
     for (int unsigned m = 0; m < NumModules; m++) begin
       if (quiet[m]) free_access(m);
     end
+    apply_setup();
     random_traffic(10);
     $display("  reset round %0d: held %0d cycles, first cycle after release %0d", round, hold,
              first);
@@ -237,7 +238,7 @@ task automatic on_off_case(input int offset, input int unsigned on_module,
 endtask
 
 task automatic test_on_off_cancel();
-  if (SETUP != SetupTest) fail("on_off_cancel needs the test configuration");
+  if (setup != SetupTest) fail("on_off_cancel needs the test configuration");
   cycle_limit = 20000;
   reset_for(3);
   ticks(30);
@@ -306,7 +307,7 @@ task automatic l1_case(input int first_offset, input int second_offset);
 endtask
 
 task automatic test_l1_off_then_two_on();
-  if (SETUP != SetupTest) fail("l1_off_then_two_on needs the test configuration");
+  if (setup != SetupTest) fail("l1_off_then_two_on needs the test configuration");
   cycle_limit = 20000;
   reset_for(3);
   ticks(30);
@@ -384,7 +385,7 @@ task automatic o3_case(input int unsigned m, input int offset);
   bit     parked;
   bit     back_on;
   int unsigned deglitch;
-  deglitch = int'(ResetConfig.module_cfg[m].deglitch);
+  deglitch = int'(setup_cfg.module_cfg[m].deglitch);
 
   hold_until_available(m, 10, last_high);
   expiry       = last_high + 16;
@@ -433,7 +434,7 @@ endtask
 task automatic test_o3_parking_race();
   int unsigned modules [2];
   cycle_limit = 30000;
-  if (SETUP != SetupTest) fail("o3_parking_race needs the test configuration");
+  if (setup != SetupTest) fail("o3_parking_race needs the test configuration");
   modules = '{ModFpu0, ModAlu0};
   reset_for(3);
   ticks(30);
@@ -618,7 +619,7 @@ task automatic test_demand_level();
   int unsigned calm_module;
   int unsigned stuck_module;
   int unsigned held_module;
-  if (SETUP != SetupTest) fail("demand_level needs the test configuration");
+  if (setup != SetupTest) fail("demand_level needs the test configuration");
   cycle_limit = 30000;
   level_module   = 1;           // deglitch 1, domain 5
   pulse_module   = ModFpu0 + 1; // deglitch 0, domain 9
@@ -712,7 +713,7 @@ task automatic test_b2_shared_latency();
   longint worst_latency;
   int     last_module;
   int unsigned woken;
-  if (SETUP != SetupB2) fail("b2_shared_latency needs the B2 bench");
+  if (setup != SetupB2) fail("b2_shared_latency needs the B2 bench");
   cycle_limit = 10000;
   reset_for(3);
   ticks(40);
@@ -916,7 +917,7 @@ task automatic v1_round(input int unsigned offset_a, input int unsigned offset_b
   request_record_t record;
 
   target    = V1Module;
-  threshold = longint'(ResetConfig.global_cfg.aging_threshold);
+  threshold = longint'(setup_cfg.global_cfg.aging_threshold);
 
   // Module 28 raises its demand in start and is registered in start + 2. A
   // neighbour raised in r is granted in r + 3 when it fits.
@@ -1010,7 +1011,7 @@ task automatic test_v1_alternate_acceptance();
   longint      margin;
   longint      worst_wait;
   longint      worst_margin;
-  if (SETUP != SetupTest) fail("v1_alternate_acceptance needs the test configuration");
+  if (setup != SetupTest) fail("v1_alternate_acceptance needs the test configuration");
   if (V1Budget < V1Weight || V1Budget >= 2 * V1Weight) begin
     fail("v1: the window budget must hold the shared weight once but not twice");
   end
@@ -1058,7 +1059,7 @@ task automatic idle_case(input int unsigned index, input int unsigned extra,
   threshold = int'(IdleCaseTable[index].threshold);
   residency = int'(IdleCaseTable[index].residency);
   acting    = (threshold < IdleMin) ? IdleMin : threshold;
-  if (int'(ResetConfig.module_cfg[m].idle_threshold) != threshold) begin
+  if (int'(setup_cfg.module_cfg[m].idle_threshold) != threshold) begin
     fail($sformatf("idle: module %0d does not carry the threshold of the table", m));
   end
   if (pulse_after != 0 && pulse_after >= acting) fail("idle: a pulse must come before expiry");
@@ -1106,7 +1107,7 @@ task automatic idle_case(input int unsigned index, input int unsigned extra,
 endtask
 
 task automatic test_idle_thresholds();
-  if (SETUP != SetupTest) fail("idle_thresholds needs the test configuration");
+  if (setup != SetupTest) fail("idle_thresholds needs the test configuration");
   cycle_limit = 10000;
   reset_for(3);
   ticks(30);
@@ -1266,7 +1267,7 @@ task automatic hint_on_parking(input int unsigned m);
   longint park_cycle;
   longint expected_park;
   longint threshold;
-  threshold = longint'(ResetConfig.module_cfg[m].idle_threshold);
+  threshold = longint'(setup_cfg.module_cfg[m].idle_threshold);
   if (threshold < longint'(IdleMin)) threshold = longint'(IdleMin);
 
   hold_until_available(m, 10, last_high);
@@ -1320,7 +1321,7 @@ task automatic test_hint_wake_latency();
   int unsigned           parallel_cases;
   int unsigned           probes [$];
   int unsigned           first;
-  if (SETUP != SetupDefault) fail("hint_wake_latency needs the default configuration");
+  if (setup != SetupDefault) fail("hint_wake_latency needs the default configuration");
   cycle_limit = 80000;
   worst = -1;
   cases = 0;
@@ -1555,7 +1556,7 @@ task automatic o2_case(input bit window_variant);
 endtask
 
 task automatic test_o2_bypass_and_request();
-  if (SETUP != SetupDefault && SETUP != SetupTest) begin
+  if (setup != SetupDefault && setup != SetupTest) begin
     fail("o2_bypass_and_request needs the default weights in domains 4 and 5");
   end
   cycle_limit = 5000;

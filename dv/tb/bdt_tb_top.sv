@@ -112,6 +112,9 @@ module bdt_tb_top
 
   string       test_name;
   bit          test_names[string];
+  string       setup_text;
+  int unsigned setup;
+  config_t     setup_cfg;
   bit          test_started;
   int unsigned seed;
   longint      cycle;
@@ -519,11 +522,13 @@ module bdt_tb_top
     repeat (count) tick();
   endtask
 
-  // Reset held for a number of cycles, released at the start of the next tick
+  // Reset held for a number of cycles, released at the start of the next tick,
+  // then the run-time setup written
   task automatic reset_for(input int unsigned count);
     reset_request = 1'b1;
     ticks(count);
     reset_request = 1'b0;
+    apply_setup();
   endtask
 
   // ==========================================================================
@@ -678,6 +683,97 @@ module bdt_tb_top
   `include "bdt_tb_cfg_tests.svh"
 
   // ==========================================================================
+  // Run-time setup
+  // ==========================================================================
+
+  // The full-size setups share one build whose reset set is the default one, so
+  // after a reset the set of the selected setup is written through the APB slave
+  // and committed. Demands and hints are held low meanwhile and given back after.
+  task automatic apply_setup();
+    bit                  saved_side_inputs;
+    bit                  saved_apb_random;
+    bit                  saved_apb_directed;
+    bit [NumModules-1:0] saved_force_enable;
+    bit [NumModules-1:0] saved_force_value;
+    bit [NumModules-1:0] saved_hint_value;
+    bit [NumModules-1:0] saved_hint_noise;
+    domain_cfg_array_t   domains;
+    module_cfg_t         module_cfg;
+    global_cfg_t         global_cfg;
+    logic [31:0]         word;
+    longint              request;
+    longint              decision;
+    longint              swap;
+    bit                  accepted;
+
+    if (setup_cfg == ResetConfig) return;
+    if (setup_cfg.droop_cfg != ResetConfig.droop_cfg || setup_cfg.sub_count != ResetConfig.sub_count) begin
+      fail($sformatf("setup %s changes sensor settings or sub-entry counts, which are not written",
+                     setup_name(setup)));
+    end
+
+    // Quiet inputs
+    saved_side_inputs  = random_side_inputs;
+    saved_apb_random   = apb_random;
+    saved_apb_directed = apb_directed;
+    saved_force_enable = force_enable;
+    saved_force_value  = force_value;
+    saved_hint_value   = hint_value;
+    saved_hint_noise   = hint_noise;
+    force_enable       = '1;
+    force_value        = '0;
+    random_side_inputs = 1'b0;
+    hint_value         = '0;
+    hint_noise         = '0;
+
+    // Module and global settings, which act at once
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      module_cfg = setup_cfg.module_cfg[m];
+      if (module_cfg != model.active_cfg.module_cfg[m]) begin
+        apb_write_word(RegModuleBase + 4 * m, {8'd0, module_cfg.deglitch, module_cfg.settle,
+                                               module_cfg.residency, module_cfg.idle_threshold});
+      end
+    end
+    global_cfg = setup_cfg.global_cfg;
+    if (global_cfg.aging_threshold != model.active_cfg.global_cfg.aging_threshold) begin
+      apb_write_word(RegAging, 32'(global_cfg.aging_threshold));
+    end
+    if (global_cfg != model.active_cfg.global_cfg) begin
+      apb_write_word(RegMonitor, {4'd0, 12'(global_cfg.stuck_limit), 12'd0, global_cfg.chatter_limit});
+    end
+
+    // Domain set through the shadow registers and a commit
+    domains = regs.clean_domains(setup_cfg.domain);
+    if (domains != model.active_cfg.domain) begin
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        for (int unsigned index = 0; index < ShadowWords; index++) begin
+          word = domain_word(domains, d, shadow_offset(index));
+          if (word != domain_word(regs.shadow, d, shadow_offset(index))) begin
+            apb_write_word(shadow_address(d, shadow_offset(index)), word);
+          end
+        end
+      end
+      commit_and_follow(request, decision, swap, accepted);
+      if (!accepted) fail($sformatf("setup %s: commit rejected with %h", setup_name(setup),
+                                    regs.result));
+    end
+    if (model.active_cfg.module_cfg != setup_cfg.module_cfg ||
+        model.active_cfg.global_cfg != setup_cfg.global_cfg || model.active_cfg.domain != domains) begin
+      fail($sformatf("setup %s: the register model does not hold the written set",
+                     setup_name(setup)));
+    end
+    $display("  setup %s written by cycle %0d", setup_name(setup), cycle);
+
+    random_side_inputs = saved_side_inputs;
+    apb_random         = saved_apb_random;
+    apb_directed       = saved_apb_directed;
+    force_enable       = saved_force_enable;
+    force_value        = saved_force_value;
+    hint_value         = saved_hint_value;
+    hint_noise         = saved_hint_noise;
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -737,6 +833,18 @@ module bdt_tb_top
     hint_per_mille = 0;
     void'($urandom(seed));
 
+    // Run-time setup; the B2 size is a build of its own.
+    setup = SETUP;
+    if ($value$plusargs("setup=%s", setup_text)) begin
+      setup = SetupCount;
+      for (int unsigned i = 0; i < SetupCount; i++) if (setup_name(i) == setup_text) setup = i;
+      if (setup == SetupCount) fail($sformatf("unknown setup '%s'", setup_text));
+      if ((setup == SetupB2) != (SETUP == SetupB2)) begin
+        fail($sformatf("setup '%s' needs a build of another size", setup_text));
+      end
+    end
+    setup_cfg = setup_config(setup, PROGRESSIVE_EN);
+
     model   = new(NumModules, NumDomains, NumEntries, NumProgressive, Floorplan, ProgressiveMap,
                   ResetConfig, PREEMPT_EN, PROGRESSIVE_EN);
     monitor = new(NumModules, NumDomains, NumEntries, NumProgressive, Floorplan, ProgressiveMap,
@@ -753,7 +861,7 @@ module bdt_tb_top
     @(posedge clk_i);
     running = 1'b1;
     $display("bench setup %s, PREEMPT_EN %0d PROGRESSIVE_EN %0d DROOP_EN %0d, test %s, seed %0d",
-             setup_name(SETUP), PREEMPT_EN, PROGRESSIVE_EN, DROOP_EN, test_name, seed);
+             setup_name(setup), PREEMPT_EN, PROGRESSIVE_EN, DROOP_EN, test_name, seed);
 
     test_started = 1'b1;
     if (!test_names.exists(test_name)) fail($sformatf("unknown test '%s'", test_name));

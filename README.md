@@ -83,8 +83,8 @@ The test command is:
 make lint elab test
 ```
 
-CI runs the test command with `COVERAGE=1`, then `make coverage` and
-`make mutants`.
+CI runs the test command with `COVERAGE=1`, then `make coverage`,
+`make formal-ci` and `make mutants`.
 
 | Target | What it runs |
 |---|---|
@@ -94,7 +94,7 @@ CI runs the test command with `COVERAGE=1`, then `make coverage` and
 | `make coverage` | merges the data of the last `make test COVERAGE=1` and reports lines and branches per RTL file, the exclusions of `dv/coverage_exclusions.list`, every cover point and every test that the review tables and the targets name; fails on a figure under 90% or a cover point never hit unless `dv/coverage_known_misses.list` lists it (printed as KNOWN-MISS), and always on a named test that did not pass, a run of part of the regression or a missing part of the report |
 | `make synth` | OpenROAD flow synthesis on ASAP7 and a timing report at the slow corner |
 | `make formal` | every SymbiYosys task of `dv/formal/bdt_formal.sby` at 4 domains and 6 entries, with a 20-minute time-out each, outside CI |
-| `make formal-ci` | the tasks of `dv/formal/ci.list` within a time budget, failing on a failed task or on an undecided one that `dv/formal/known_failures.list` does not list; not yet run by CI |
+| `make formal-ci` | the tasks of `dv/formal/ci.list` within a time budget, failing on a failed task or on an undecided one that `dv/formal/known_failures.list` does not list; run by CI after `make coverage` |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each built on its own copy and run against its catching test or eqy proof, failing on any row not killed, proved equivalent or waived; run by CI after the test command |
 
 Every bench is built with `--unroll-count 4`, so loops of more than four
@@ -115,6 +115,13 @@ Left as loops, the top-level tests take up to about twice the CPU time
 small beside the 1,000 s of build time saved for each top-level bench.
 Coverage builds compile at `-O1`, which costs about 12% more simulation time
 (top / random 1 with its APB traffic turned off: 30.6 s against 27.4 s).
+
+The top-level benches `top`, `top_cfg`, `top_droop` and `top_prog` share
+one build, as do `top_reduced` and `top_prog_reduced`. They differ only in
+the configuration, which the test selects with `+setup=` (`dv/benches.list`).
+After each reset the testbench writes that configuration through the APB
+slave and commits it before the test continues, and its register model
+follows the writes. `top_b2` is a build of its own because its size differs.
 
 Coverage points are placed in `rtl/` only (`dv/coverage.vlt`), and cover
 properties and covergroups keep theirs wherever they are.
