@@ -56,7 +56,7 @@ harness by the task named in Section 4. The harness tops are listed below.
        fallbacks, with the lemmas of the budget proof
    * - ``bdt_formal_queue``
      - One domain queue with every input and register free, for the sum
-       trees of the scan and the step
+       trees of the scan and the step and for the scan lemma
    * - ``bdt_formal_gates``
      - The availability interface and the sequencer alone on free grants,
        directions and in-flight bits
@@ -79,7 +79,7 @@ The files below are all in ``dv/formal``.
    * - ``bdt_formal_engine.sv``
      - Engine harness and budget lemmas
    * - ``bdt_formal_queue.sv``
-     - Queue harness for the sum trees
+     - Queue harness for the sum trees and the scan lemma
    * - ``bdt_formal_gates.sv``
      - Availability harness with its induction invariants
    * - ``bdt_formal_b2.sv``
@@ -249,7 +249,8 @@ The shadow closes it with that grant.
 4. Proof structure
 ==================
 
-Property-directed reachability (``abc pdr``) proves P2 and P4 directly. P4
+Property-directed reachability (``abc pdr``) proves P4 directly, and proved
+P2 on the design before the programmable sub-entry counts (Section 9). P4
 is split into three tasks by assertion, because the combined task took
 about 14 minutes. PDR does not converge on the other safety properties, for
 two reasons. The settle counter of P3 is an arithmetic relation between a
@@ -264,7 +265,28 @@ pdr``.
 
 These properties are therefore proved by k-induction (``smtbmc yices``)
 with the invariants stated as extra assertions, and the budget is split
-into lemmas. A lemma proved by one task is assumed by another only when the
+into lemmas.
+
+The scan lemma, that what a domain accepts in a cycle fits the budget set
+in use, is proved on one queue (``bdt_formal_queue``) with every input and
+register free. A cycle in which the queue scans has its registered copies
+equal to the live decode, so the lemma needs no induction and never holds
+more than one domain's sums. It is split in three steps, each solved by
+``smtbmc bitwuzla`` in under a minute. The sum step shows that the plain
+sum of what the queue accepts equals the prefix sum of the last entry
+accepted (or the urgent entry) under the scan order. The room step shows
+that a prefix which passes the queue's modular checks fits the set, given
+the trees and the ranges of the history extrema and the step. The last
+step joins the two for every case. Taken whole, the same lemma did not
+finish in 20 minutes on the engine, nor in the 2 minutes it was given on
+one queue with ``smtbmc bitwuzla`` or ``abc pdr``.
+
+The budget group (``budget_engine``) then takes the scan lemma as given.
+Its script cuts the queue's check results (``over`` and ``urgent_pass``)
+into free signals with ``cutpoint``, so the solver sees the step and window
+arithmetic only. The cut design allows every acceptance the real one
+allows, and the assumed lemmas constrain it, so a proof on it holds for
+the design. A lemma proved by one task is assumed by another only when the
 proving task covers the same or a larger set of input sequences. The table
 lists the tasks and what each one assumes.
 
@@ -317,22 +339,38 @@ lists the tasks and what each one assumes.
        are exactly the pending entries scanned no later than the last one
        accepted
      - The trees
-   * - ``budget_scan``
-     - Engine
-     - The upper and lower bounds of what a domain accepts in cycle *t*
-       fit ``up``, ``down`` and the windows of the set in use, with the
-       exact step *h(t)* and the history extrema of the engine
+   * - ``budget_sum_*``
+     - Queue
+     - For each case (last entry accepted 0 to 5, or ``urgent``), the
+       plain sum of what the queue accepts on each side equals the prefix
+       sum of that entry or the urgent entry's own step
+     - The scan order
+   * - ``budget_room_*``
+     - Queue
+     - For each case, a prefix (or the urgent entry) that passes the
+       queue's checks fits ``up``, ``down`` and the windows of the set in
+       use, with the exact step *h(t)* and the history extrema, while the
+       extrema and the step lie in their ranges
      - The trees and the scan order
+   * - ``budget_scan``
+     - Queue
+     - What the queue accepts fits ``up``, ``down`` and the windows of the
+       set in use, in every case
+     - The sums and rooms of every case, the scan order
    * - ``budget_engine``
-     - Engine
+     - Engine, scan checks cut
      - P1 on ``step_o``: every charged step within ``up`` and ``down`` and
        every suffix of 1 to 8 steps within the window budgets of the set S1
        used (the fallback input of two cycles before). Invariants: the
-       engine's history and extrema match the harness history, the step of
-       cycle *t* lies between the bounds accepted in *t* - 1 (0 when the
-       domain is frozen), and the registered fit bits imply the window check
-       of the bypass
-     - The trees and the scan sums
+       engine's history and extrema match the harness history, the
+       suffixes of the history alone lie within the looser budgets, the
+       harness fallback register matches the engine's, the scan-order
+       copies equal the live classes from the second cycle after a reset
+       (and no fit bit is set before), the step of cycle *t* lies between
+       the bounds accepted in *t* - 1 (0 when the domain is frozen), a
+       charged step after a bypass is the bypassed weight, and the
+       registered fit bits imply both window checks of the bypass
+     - The step tree, the scan order and the scan lemma (``budget_scan``)
    * - ``budget``
      - Full
      - P1 at the clock enables, with the invariants that the clock-enable
@@ -346,10 +384,8 @@ The engine lemmas read registers and signals inside ``bdt_adm_queue``,
 ``bdt_adm_window`` and ``bdt_adm_bypass`` by hierarchical name, and the
 availability invariants read the gating state machines and the sequencer,
 so a change of those names breaks the elaboration of these tasks rather
-than their result. The scan lemma is split into one case per last accepted
-entry and one for an urgent entry, and the engine harness can assert one
-domain or one case alone (parameters ``DOMAIN`` and ``SCAN``), for the same
-reason as the trees.
+than their result. The engine harness can assert one domain alone
+(parameter ``DOMAIN``).
 
 5. Runs and results
 ===================
@@ -400,33 +436,36 @@ run, with the reason from ``ci.list``. ``run_formal.py`` stops with an
 error when a task of the ``.sby`` file is missing from ``ci.list`` or a
 listed task does not exist.
 
-The CI set holds the trees, ``budget_order``, ``budget``, ``edges``, the
-three ``requests`` tasks, ``available``, ``step``, ``latency_case``,
-``b2_first`` and ``b2_last``. The three cover tasks and ``b2_aging`` run
-only in the full run, because with them the set would leave too little of
-its budget, and the five undecided tasks are reported from the list.
+The CI set holds the trees, the scan lemma tasks (``budget_sum_*``,
+``budget_room_*`` and ``budget_scan``), ``budget_order``, ``budget``,
+``requests_grant``, ``available``, ``step``, ``latency_case``,
+``b2_first`` and ``b2_last``, 36 tasks in all. ``requests_open`` and
+``requests_kept``, which take about 10 minutes each alone, the three cover
+tasks and ``b2_aging`` run only in the full run, and the undecided tasks
+are reported from the list.
 
-The CI set as it stood before ``b2_first`` and ``b2_last`` joined it (22
-tasks) was run once through ``make formal-ci FORMAL_JOBS=2
-FORMAL_BUDGET=1500`` on this shared machine. Every task passed, and the
-run took 798 seconds, within the default budget of 840 even at two jobs.
-The two B2 tasks took 186 and 225 seconds alone in this round. The set has
-not been run with four jobs, because the machine is shared and each user
-runs at most two solvers. From the times measured, four jobs should finish
-it in 8 to 11 minutes, the upper figure set by the longest ``requests``
-task, which took between 220 and 645 seconds in the runs of this round.
-This is an estimate, not a measurement.
+The CI set was run once in this round through ``make formal-ci
+FORMAL_JOBS=3``, with three jobs because the machine was shared with other
+work (load average about 15 on 8 cores). 36 tasks passed, and ``edges``
+was stopped at the budget of 840 seconds, so the run failed. Every task
+but ``edges`` and the two B2 tasks took under 150 seconds. ``edges`` took
+233 seconds in the round before, on the design before the programmable
+sub-entry counts of the availability interface and the sequencer. Rerun
+alone in this round, it was still open at its time-out of 20 minutes (``abc
+pdr`` at frame 21), so it is now listed as undecided and left to the full
+run, and the CI set holds 36 tasks. The set has not been run with four
+jobs, so whether it meets 8 minutes in CI is not known. Without ``edges``,
+the tasks of the run above add up to about 1,650 seconds of solver time.
 
 The table below was written by ``run_formal.py --collect`` from the last
-logged run of each task in this round. Most rows come from the CI run
-above, the others from runs of one or two tasks at a time through
-``run_formal.py``. Tasks marked NOT RUN were not run in this round. Their
-last results, from the round before, are a time-out after frame 50 for
-``latency`` and ``aging_limit``, and ``b2_free`` has no run on the current
-design (see the known-failures list). The cover tasks were run before the
-last edit of the full harness, which added the parameter that splits the
-request tasks and changes no cover. Seconds are the solver's wall-clock
-time on a shared machine.
+logged run of each task in this round, the CI run above and runs of one or
+two tasks at a time. Tasks marked NOT RUN were not run in this round.
+Their last results, from the round before, are PASS for ``requests_open``
+(503 seconds), ``requests_kept`` (218), ``b2_aging`` (487), and the three
+cover tasks, and a time-out after frame 50 for ``latency`` and
+``aging_limit``. ``b2_free`` was run outside ``run_formal.py`` with longer
+time-outs (Section 9). Seconds are the solver's wall-clock time on a
+shared machine.
 
 .. Generated by run_formal.py from the last logged run of each task.
 
@@ -456,12 +495,12 @@ time on a shared machine.
    * - ``budget_tree_u3``
      - smtbmc yices
      - unbounded (k = 1)
-     - 5
+     - 6
      - PASS
    * - ``budget_tree_u4``
      - smtbmc yices
      - unbounded (k = 1)
-     - 6
+     - 7
      - PASS
    * - ``budget_tree_u5``
      - smtbmc yices
@@ -471,17 +510,17 @@ time on a shared machine.
    * - ``budget_tree_l0``
      - smtbmc yices
      - unbounded (k = 1)
-     - 5
+     - 6
      - PASS
    * - ``budget_tree_l1``
      - smtbmc yices
      - unbounded (k = 1)
-     - 6
+     - 5
      - PASS
    * - ``budget_tree_l2``
      - smtbmc yices
      - unbounded (k = 1)
-     - 7
+     - 5
      - PASS
    * - ``budget_tree_l3``
      - smtbmc yices
@@ -496,38 +535,108 @@ time on a shared machine.
    * - ``budget_tree_l5``
      - smtbmc yices
      - unbounded (k = 1)
-     - 6
+     - 7
      - PASS
    * - ``budget_tree_step``
      - smtbmc yices
      - unbounded (k = 1)
-     - 4
+     - 6
+     - PASS
+   * - ``budget_sum_0``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 11
+     - PASS
+   * - ``budget_sum_1``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 11
+     - PASS
+   * - ``budget_sum_2``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 9
+     - PASS
+   * - ``budget_sum_3``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 10
+     - PASS
+   * - ``budget_sum_4``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 10
+     - PASS
+   * - ``budget_sum_5``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 10
+     - PASS
+   * - ``budget_sum_urgent``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 6
+     - PASS
+   * - ``budget_room_0``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 33
+     - PASS
+   * - ``budget_room_1``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 28
+     - PASS
+   * - ``budget_room_2``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 43
+     - PASS
+   * - ``budget_room_3``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 34
+     - PASS
+   * - ``budget_room_4``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 42
+     - PASS
+   * - ``budget_room_5``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 28
+     - PASS
+   * - ``budget_room_urgent``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 11
+     - PASS
+   * - ``budget_scan``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 61
      - PASS
    * - ``budget_order``
      - smtbmc yices
      - unbounded (k = 3)
-     - 67
+     - 52
      - PASS
-   * - ``budget_scan``
-     - smtbmc yices
-     - unbounded (k = 3)
-     - 1201
-     - UNDECIDED, known (TIMEOUT), last step checked 1
    * - ``budget_engine``
-     - smtbmc yices
-     - unbounded (k = 3)
-     - 1201
-     - UNDECIDED, known (TIMEOUT), last step checked base case passed, induction step open
+     - smtbmc bitwuzla
+     - unbounded (k = 2)
+     - 85
+     - UNDECIDED, known (UNKNOWN), last step checked base case passed, induction step failed
    * - ``budget``
      - smtbmc yices
      - unbounded (k = 2)
-     - 95
+     - 79
      - PASS
    * - ``edges``
      - abc pdr
      - unbounded
-     - 233
-     - PASS
+     - 1201
+     - UNDECIDED, known (TIMEOUT)
    * - ``available``
      - smtbmc yices
      - unbounded (k = 3)
@@ -536,22 +645,22 @@ time on a shared machine.
    * - ``requests_grant``
      - abc pdr
      - unbounded
-     - 97
+     - 104
      - PASS
    * - ``requests_open``
      - abc pdr
      - unbounded
-     - 503
-     - PASS
+     - 0
+     - NOT RUN
    * - ``requests_kept``
      - abc pdr
      - unbounded
-     - 218
-     - PASS
+     - 0
+     - NOT RUN
    * - ``step``
      - smtbmc yices
      - unbounded (k = 3)
-     - 154
+     - 141
      - PASS
    * - ``latency``
      - abc bmc3
@@ -561,7 +670,7 @@ time on a shared machine.
    * - ``latency_case``
      - abc bmc3
      - 61
-     - 128
+     - 124
      - PASS
    * - ``aging_limit``
      - abc bmc3
@@ -571,28 +680,28 @@ time on a shared machine.
    * - ``cover_safety``
      - smtbmc yices
      - 30
-     - 83
-     - PASS
+     - 0
+     - NOT RUN
    * - ``cover_latency``
      - smtbmc yices
      - 30
-     - 45
-     - PASS
+     - 0
+     - NOT RUN
    * - ``b2_first``
      - abc bmc3
      - 61
-     - 186
+     - 280
      - PASS
    * - ``b2_last``
      - abc bmc3
      - 61
-     - 225
+     - 269
      - PASS
    * - ``b2_aging``
      - abc bmc3
      - 61
-     - 487
-     - PASS
+     - 0
+     - NOT RUN
    * - ``b2_free``
      - abc bmc3
      - 61
@@ -601,10 +710,11 @@ time on a shared machine.
    * - ``b2_cover``
      - smtbmc yices
      - 50
-     - 322
-     - PASS
+     - 0
+     - NOT RUN
 
-Every cover of the two cover tasks is reached, at the step listed below.
+In the round before, every cover of the two cover tasks was reached, at the
+step listed below.
 
 .. list-table:: Covers
    :header-rows: 1
@@ -664,12 +774,45 @@ Every cover of the two cover tasks is reached, at the step listed below.
 6. Cases
 ========
 
-No task of this round produced a counterexample of the design, so no new
-directed test was added. The induction failures met while the proofs were
-built were all missing invariants of the harness, and each was closed by
-an invariant that the same task now proves. The one met this round was the
-settle count of a progressive module in OFF, which the design keeps at 0
-but the induction did not know.
+The induction of ``budget_engine`` met a case of the design that breaks
+P1. The fit bit of the idle-domain bypass (Section 7.11 of the interface
+specification) checks only the upper window, *w* + *SU* <= ``window_up``.
+An ON step raises every window sum that contains it, so this is enough
+while the whole history was charged against the normal set. No commit rule
+relates the fallback set to the normal one, however, and a domain that
+leaves a fallback set with a larger ``window_down`` can hold a history
+whose suffixes lie below ``-window_down`` of the normal set. A bypassed ON
+step is then charged against the normal set while a window containing it
+still lies below its lower bound. The scan checks the same window through
+*L(k)* + *SL* and refuses such a step, so only the bypass is affected.
+
+The simulation test ``fallback_bypass`` of bench ``formal_sim`` replays the
+case. Modules 0, 1 and 6 carry weight 4 in domain 0, whose normal budgets
+are 4 and fallback budgets 12. The three are woken one window apart, then
+parked together on fallback, which S2 grants as one step of -12. Fallback
+drops while the OFF steps are in flight, and module 0 is hinted one cycle
+after it is OFF. Without a lower term the bypass granted it three cycles
+after the step of -12, and the window of the normal set held -8 against a
+limit of -4, so the checker's window assertion failed.
+
+The fit bit now carries the lower term, *w* + *h(t* - 1) + *SL(t* - 1) >=
+``-window_down``, with the minimum suffix as one more input of
+``bdt_adm_bypass`` (Section 7.11 of the interface specification). With it
+the test passes: module 0 is woken through the request register once the
+step of -12 has left the window. The test checks only that module 0 wakes
+again, and the checker's window assertion judges every step. On the design
+without the term the same test fails on that assertion. The induction step
+of ``budget_engine`` was open on a copy with the term when it was stopped:
+15 minutes with ``smtbmc bitwuzla`` at k = 2, 10 minutes for domain 0
+alone, 10 minutes with ``smtbmc yices`` at k = 3, and 17 minutes with
+``abc pdr``, which reached frame 3. P1 on the engine is therefore not
+proved.
+
+The other induction failures met while the proofs were built were missing
+invariants of the harness, and each was closed by an invariant that the
+same task now proves: the harness fallback register, the suffixes of the
+history alone, and the scan-order copies from the second cycle after a
+reset.
 
 The case of a shared module refused by its two domains in alternate cycles
 (design review, V1) is fixed by the exact same-cycle S2 step of Section 7.6
@@ -769,9 +912,14 @@ runs the tests below under ``make test``.
      - The alternate-acceptance case of the design review (V1): module 6
        shared by domains 0 and 1 at weight 2 against a window budget of 3,
        module 0 first
+   * - ``fallback_bypass``
+     - A bypass wake charged against the normal set while the window still
+       holds a step taken under a fallback set with a larger
+       ``window_down`` (Section 6)
 
-All six tests of the bench pass (``python3 dv/run_tests.py --bench
-formal_sim``, seeds 1 to 5 of ``props`` and ``shared_case``). The table
+Six of the seven tests of the bench pass (``make test RUN_ARGS="--bench
+formal_sim"``, seeds 1 to 5 of ``props`` and ``shared_case``), and
+``fallback_bypass`` fails as the known failure of Section 6. The table
 gives the traffic that each seed of ``props`` passes through the checker.
 
 .. list-table:: Traffic of the props test
@@ -784,35 +932,35 @@ gives the traffic that each seed of ``props`` passes through the checker.
      - Progressive walks to ON
      - Grant cycles with a domain on fallback
    * - 1
-     - 3,742
-     - 3,312
+     - 3,225
+     - 2,779
      - 330
-     - 577
-     - 2,970
+     - 563
+     - 2,676
    * - 2
-     - 3,710
-     - 3,344
+     - 3,670
+     - 3,273
      - 330
-     - 589
-     - 3,801
+     - 595
+     - 3,170
    * - 3
-     - 3,731
-     - 3,340
-     - 326
-     - 582
-     - 2,787
+     - 3,760
+     - 3,358
+     - 330
+     - 596
+     - 3,513
    * - 4
-     - 3,939
-     - 3,505
+     - 3,895
+     - 3,506
      - 329
-     - 617
-     - 3,616
+     - 466
+     - 2,840
    * - 5
-     - 4,000
-     - 3,583
-     - 324
-     - 550
-     - 3,761
+     - 4,075
+     - 3,611
+     - 330
+     - 614
+     - 3,207
 
 In the latency-class episodes the progressive module walks through its
 three steps after its one demand, and the checker holds each step to the
@@ -828,20 +976,32 @@ of ``props`` on the window assertion. The copy was not kept.
 
 The following is not proved, or is proved only in part.
 
-* P1 is reduced to the scan sums of ``budget_scan``, which are undecided,
-  and to ``budget_engine``, which is undecided in its induction step. Every
-  other link is proved: the sum trees, the scan order, the step match P6,
-  the edges P2 and the step from the engine to the clock enables
-  (``budget``), all with free fallback and the progressive row. The
-  budgets are therefore proved only under those two lemmas, and in
-  simulation in every episode of ``formal_sim`` / ``props``.
-* P5 is undecided over the class of Section 7.12: no counterexample to
-  depth 50, and frame 51, the first in which a wait of 48 cycles is
-  possible, does not finish in 20 minutes. The directed case
-  ``latency_case`` and B2 in the identity order hold to depth 61. The
-  latency tasks have no progressive row, no freeze and no fallback.
-* B2 with every order, the level and the aging threshold free was
-  undecided in an earlier round and was not run in this one.
+* P1 does not hold for the design as it stands: the bypass case of
+  Section 6 breaks the lower window, and ``budget_engine`` fails in its
+  induction step at the lower window of the fit bits. Every other link
+  but P2 is proved: the sum trees, the scan order, the scan lemma on one
+  queue, the step match P6 and the step from the engine to the clock
+  enables (``budget``), all with free fallback and the progressive row.
+  ``budget`` assumes P1 on ``step_o``, so it carries the same gap.
+* P2 (``edges``) is undecided on the design as it stands, with its
+  programmable sub-entry counts: ``abc pdr`` reached frame 21 in 20
+  minutes. It was proved, unbounded, on the design before them.
+  ``step`` and ``budget`` assume it.
+* P5 is undecided over the class of Section 7.12. ``abc bmc3`` found no
+  counterexample to depth 50, and frame 51, the first in which a wait of
+  48 cycles is possible, did not finish in 20 minutes (run in the round
+  before, without the progressive row). ``abc pdr`` on the same task
+  reached frame 11 in 12 minutes without a result and was stopped. A
+  second attempt, with a wait counter tied by invariants to the ages of
+  the aging unit and with the gating state machines replaced by the
+  request protocol, was not made. The directed case ``latency_case`` and
+  B2 in the identity order hold to depth 61. The latency tasks have no
+  progressive row, no freeze and no fallback, although the class of
+  Section 7.12 includes the progressive row and the fallback budgets.
+* B2 with every order, the level and the aging threshold free
+  (``b2_free``) is undecided. ``abc bmc3`` holds frames 0 to 50 and did
+  not finish frame 51 in a run of 31 minutes, and ``smtbmc bitwuzla``
+  reached step 14 in 3 minutes and was stopped.
 * The commit hold and the commit swap are tied off. Freeze and fallback are
   free inputs, not the droop loop itself, and the activity monitors are
   replaced by free demand, idle and hint.
