@@ -271,18 +271,22 @@ Each line is a known issue of the design as it stands, with its reason.
   the light threshold in the package-and-die model. The model's parameters
   are illustrative, and the bench drives quiet sensors rather than the
   model's codes, so the droop loop is not exercised by this test.
-- CI does not yet run the formal proofs. The formal CI set now holds 36
-  tasks, with the two longest request tasks and `edges` moved to the full
-  run. Its one run in this round (`make formal-ci FORMAL_JOBS=3`, on a
-  machine shared with other work, with `edges` still in it) passed the
-  other 36 tasks and stopped `edges` at the 840 s budget, so it failed.
-  `edges` was then undecided in 20 minutes alone. The set has not been
-  run with four jobs.
+- CI runs `make formal-ci FORMAL_JOBS=4` after the coverage report, and a
+  failed task, an undecided task that is not listed or a run past the 840 s
+  budget fails CI. The formal CI set holds 36 tasks, with the two longest
+  request tasks and `edges` moved to the full run. Its one run so far
+  (`make formal-ci FORMAL_JOBS=3`, on a machine shared with other work,
+  with `edges` still in it) passed the other 36 tasks and stopped `edges`
+  at the budget. `edges` was then undecided in 20 minutes alone. The set
+  has not been run with four jobs.
 - On this 8-core machine, with a synthesis run alongside,
   `make lint elab test COVERAGE=1` and `make coverage` took 1,324 s together
-  and `make mutants` took 219 s at 8 jobs. The whole of `.ci/run` has not
-  been run in one piece on the tree as landed, and a machine with fewer
-  cores will take longer.
+  and `make mutants` took 219 s at 8 jobs. That run built seven top-level
+  benches. With the setups chosen at run time there are three, and in
+  `make test COVERAGE=1` at two compile jobs and a load average of 15 to 21
+  the full build took 1,455 s and the reduced build 1,493 s. The whole of
+  `.ci/run` has not been run in one piece on the tree as landed, and a
+  machine with fewer cores will take longer.
 - The full size with the configuration unit has not finished `make synth`.
   With the weights and orders in registers, one admission queue of 12
   entries maps to about 37,000 cells, because its S1 scan builds, for every
