@@ -84,8 +84,8 @@ The test command is:
 make lint elab test
 ```
 
-CI runs the test command with `COVERAGE=1`, then `make coverage` and
-`make mutants`.
+CI runs the test command with `COVERAGE=1`, then `make coverage`,
+`make formal-ci` and `make mutants`.
 
 | Target | What it runs |
 |---|---|
@@ -97,7 +97,7 @@ CI runs the test command with `COVERAGE=1`, then `make coverage` and
 | `make pnr` | the stock OpenROAD flow on the reduced size (`bdt_layout_top`) up to the final report, then `syn/pnr_report.py`: nets routed, router DRC errors, setup, hold, recovery and removal slack and TNS at the WC and BC corners, cells and area; fails on a missing report or corner, an unparsed line or a missed criterion; `PNR_BUILD=reduced` lays out the build without the optional units; outside CI |
 | `make gate` | the flow's synthesized netlist of the reduced size in Icarus, every register starting unknown, against `dv/tb/bdt_netlist_tb.sv`: known outputs in and after reset, the `ID` and `AGING` registers, a wake by access and by hint at the cycles of the interface, Sections 5.3 and 7.11, and the return to OFF on idle expiry; outside CI |
 | `make formal` | every SymbiYosys task of `dv/formal/bdt_formal.sby` at 4 domains and 6 entries, with a 20-minute time-out each, outside CI |
-| `make formal-ci` | the tasks of `dv/formal/ci.list` within a time budget, failing on a failed task or on an undecided one that `dv/formal/known_failures.list` does not list; not yet run by CI |
+| `make formal-ci` | the tasks of `dv/formal/ci.list` within a time budget, failing on a failed task or on an undecided one that `dv/formal/known_failures.list` does not list; run by CI after `make coverage` |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each built on its own copy and run against its catching test or eqy proof, failing on any row not killed, proved equivalent or waived; run by CI after the test command |
 
 Every bench is built with `--unroll-count 4`, so loops of more than four
@@ -118,6 +118,13 @@ Left as loops, the top-level tests take up to about twice the CPU time
 small beside the 1,000 s of build time saved for each top-level bench.
 Coverage builds compile at `-O1`, which costs about 12% more simulation time
 (top / random 1 with its APB traffic turned off: 30.6 s against 27.4 s).
+
+The top-level benches `top`, `top_cfg`, `top_droop` and `top_prog` share
+one build, as do `top_reduced` and `top_prog_reduced`. They differ only in
+the configuration, which the test selects with `+setup=` (`dv/benches.list`).
+After each reset the testbench writes that configuration through the APB
+slave and commits it before the test continues, and its register model
+follows the writes. `top_b2` is a build of its own because its size differs.
 
 Coverage points are placed in `rtl/` only (`dv/coverage.vlt`), and cover
 properties and covergroups keep theirs wherever they are.
@@ -264,18 +271,22 @@ Each line is a known issue of the design as it stands, with its reason.
   the light threshold in the package-and-die model. The model's parameters
   are illustrative, and the bench drives quiet sensors rather than the
   model's codes, so the droop loop is not exercised by this test.
-- CI does not yet run the formal proofs. The formal CI set now holds 36
-  tasks, with the two longest request tasks and `edges` moved to the full
-  run. Its one run in this round (`make formal-ci FORMAL_JOBS=3`, on a
-  machine shared with other work, with `edges` still in it) passed the
-  other 36 tasks and stopped `edges` at the 840 s budget, so it failed.
-  `edges` was then undecided in 20 minutes alone. The set has not been
-  run with four jobs.
+- CI runs `make formal-ci FORMAL_JOBS=4` after the coverage report, and a
+  failed task, an undecided task that is not listed or a run past the 840 s
+  budget fails CI. The formal CI set holds 36 tasks, with the two longest
+  request tasks and `edges` moved to the full run. Its one run so far
+  (`make formal-ci FORMAL_JOBS=3`, on a machine shared with other work,
+  with `edges` still in it) passed the other 36 tasks and stopped `edges`
+  at the budget. `edges` was then undecided in 20 minutes alone. The set
+  has not been run with four jobs.
 - On this 8-core machine, with a synthesis run alongside,
   `make lint elab test COVERAGE=1` and `make coverage` took 1,324 s together
-  and `make mutants` took 219 s at 8 jobs. The whole of `.ci/run` has not
-  been run in one piece on the tree as landed, and a machine with fewer
-  cores will take longer.
+  and `make mutants` took 219 s at 8 jobs. That run built seven top-level
+  benches. With the setups chosen at run time there are three, and in
+  `make test COVERAGE=1` at two compile jobs and a load average of 15 to 21
+  the full build took 1,455 s and the reduced build 1,493 s. The whole of
+  `.ci/run` has not been run in one piece on the tree as landed, and a
+  machine with fewer cores will take longer.
 - The full size with the configuration unit has not finished `make synth`.
   With the weights and orders in registers, one admission queue of 12
   entries maps to about 37,000 cells, because its S1 scan builds, for every
