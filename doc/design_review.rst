@@ -218,29 +218,31 @@ The table lists the cases found by reading the plan a second time.
        (Section 9.3).
      - droop / r1_range_droop
    * - R2
-     - An L2 bank runs at a count of 1 with a weight of 12 and is ON. A
-       commit sets a count of 6 and a weight of 2. The count waits until the
-       bank is fully off, so its single OFF step still switches all six
-       sub-entries and is charged 2, and the domain can step 10 beyond its
-       budget in that cycle.
-     - medium
-     - None in hardware. Weights act from the swap for every module, and a
-       walk never changes its count partway (finding L5). Charging the old
-       weight instead would need a copy of every entry weight of a
-       progressive module, held until it is fully off. Every step is charged
-       the entry weight of the active set, and a weight change of a module
-       that is not fully off is charged to its later steps. The interface
-       states the rule for software: a commit that changes a count while the
-       module may be on gives weights that cover the largest step of both
-       counts (Sections 10.1 and 10.8).
-     - top / cfg_sub_count_commit commits counts while the modules are off
-       and while they are on, and checks that the new count acts only once
-       the module is fully off; it is a listed known failure until the block
-       model passes committed counts to its sequencer model. Assertions
-       ``CountLoadsOnlyWhenEmpty`` and ``CountHeldUnlessLoaded`` of
-       ``bdt_prog_seq`` check that a count changes only while the module is
-       fully off, and ``SubCountInRange`` of ``bdt_avail`` that it lies in 1
-       to the wired count
+     - An L2 bank runs at a count of 2 with a weight of 10, which covers its
+       last step of five sub-entries, and is ON. A commit sets a count of 6
+       and a weight of 2. The count waits until the bank is at rest but the
+       weight acts from the swap, so its first OFF step switches five
+       sub-entries and is charged 2, and the real step in each domain is
+       five times its charge while every checker of charged weights passes.
+       An OFF bank with an ON request registered across the commit does the
+       same on the way up.
+     - high
+     - Each progressive module keeps an effective pair, its count and its
+       weight in each of its domains, loaded together from the active set
+       at the end of every cycle in which the module is at rest (OFF, no
+       request registered or in flight and no hint), so never in a cycle in
+       which S1 or the bypass can accept it. S1, S2, the window history and
+       the fit bits charge every step of the module its effective weights,
+       and a module whose weights changed in the cycle before is not
+       bypassed. The register unit exposes the pairs (interface, Sections
+       10.1, 10.8 and 7.11).
+     - top / r2_commit_during_walk and top / r2_registered_request, written
+       against the interface; assertions ``PairLoadsOnlyAtRest``,
+       ``PairHeldWhileWalking`` and ``PairCountMatchesSequencer`` of
+       ``bdt_avail``, ``CountLoadsOnlyWhenEmpty`` and
+       ``CountHeldUnlessLoaded`` of ``bdt_prog_seq``, and
+       ``ChargedWeightIsEffective`` at the top level; top /
+       cfg_sub_count_commit and top_prog / l5_commit_count for the counts
    * - R3
      - In the reduced build the sub-clock enables are held low, so an L2
        bank becomes available with its sub-clocks stopped, or, read as high,
@@ -269,6 +271,19 @@ The table lists the cases found by reading the plan a second time.
        module is available and the work is done. Chatter counts demands
        withdrawn before the module became available (Section 6).
      - top_cfg / demand_level
+   * - R6
+     - A progressive module walks at an old weight of 10 when a commit sets
+       budgets of 8 in one of its domains. Neither S1 nor the bypass can
+       ever admit its next step, so it stays in WAKING or PARKING and its
+       domain's aging slot is held.
+     - high
+     - A commit is rejected with code 7 when the effective weight of an
+       enabled progressive entry, or its weight in the active set, which a
+       module at rest can still load before the swap, exceeds a normal or
+       fallback budget of the new set (interface, Section 11.4).
+     - assertions ``ResultCodeLegal`` of ``bdt_cfg_validate`` and
+       ``EffectiveWeightWithinBudgets`` at the top level; no directed test of
+       code 7 yet
 
 4. Findings from verification
 =============================

@@ -495,7 +495,9 @@ module has a request in ``req(t)`` and is not in flight in *t*.
 
 A pending entry is **certain** when its module has exactly one enabled domain,
 and **shared** otherwise. With *w* the entry's weight in that domain, its
-contribution to the domain's bounds is:
+contribution to the domain's bounds is given below. The weight of an entry
+is its weight in the active set, except for a progressive module of the full
+build, whose entries carry its effective weights (Sections 10.1 and 10.8).
 
 .. list-table:: Interval contribution of a pending entry
    :header-rows: 1
@@ -657,9 +659,9 @@ blocks the bypass.
 A lone hint in an idle domain skips the request register and the scan. In
 each cycle *t* - 1, every domain registers, per entry, a **fit** bit that
 holds when the entry is a candidate, the domain is not frozen, not on
-fallback and not held, the entry's weight is at most ``up``, and the weight
-plus *SU* of cycle *t* - 1, taken with the exact step *h(t - 1)*, is at most
-``window_up``. The bypass also needs an empty S2 in the domain, so *h(t)* is
+fallback and not held, the entry's weight (Section 7.3) is at most ``up``,
+and the weight plus *SU* of cycle *t* - 1, taken with the exact step
+*h(t - 1)*, is at most ``window_up``. The bypass also needs an empty S2 in the domain, so *h(t)* is
 0 and the windows of cycle *t* are covered by *SU* of cycle *t* - 1.
 
 A hinted module qualifies in cycle *t* when ``hint(t)`` holds, it is OFF, it
@@ -673,6 +675,13 @@ enabled domains is accepted in all of them in cycle *t*, as if by S1. S2 grants 
 
 The fit bits are computed from registered state one cycle ahead, so the path
 from ``hint_i`` is a few gates to the accept register.
+
+A progressive module whose effective weights changed at the end of cycle
+*t* - 1 (Section 10.1) does not qualify in *t*, because its fit bits were
+computed under the old weights. Its hint then acts as a wake and the module
+is requested through the request register. This happens only in the first
+cycle at rest after a commit changed its weights, or after a walk at an
+older pair, so the wake latency of Section 13 holds in every other case.
 
 7.12 Grant latency
 ------------------
@@ -1066,8 +1075,8 @@ step that S1 has accepted completes, and the sequence then walks back from
 where it stands, so no sub-entry is skipped, repeated or left out of the
 budget.
 
-10.1 Progressive map and sub-entry count
-----------------------------------------
+10.1 Progressive map and effective pair
+---------------------------------------
 
 Row *r* of ``PROGRESSIVE_MAP``, for *r* = 0 to ``NUM_PROGRESSIVE`` - 1,
 names a module and its wired count *P*, from 1 to 8, which is the number of
@@ -1085,14 +1094,51 @@ is rejected when the count of a used row lies outside 1 to *P*
 (Section 11.4), and the sequencer asserts that the input of every used row
 lies in that range.
 
-Each progressive module holds its own effective count *c*, which is *P*
-after reset. The module is **fully off** in cycle *t* when it is OFF (so at
-position 0), ``req(t)`` holds no request of it and it is not in flight in
-*t*. At the end of every cycle in which the module is fully off, *c* takes
-``sub_count_i[r]`` of that cycle. In every other cycle *c* is held. A count
-committed while the module is not fully off therefore takes effect only once
-the module has walked down to OFF and has no step registered or in flight,
-and a walk never changes its count partway.
+Each progressive module walks at its own **effective pair**: an effective
+count *c* and an effective weight in each domain of the module. The domains
+of a module are numbered by slot *k* = 0 to 3 in ascending domain order, as
+the floorplan places them. The table gives the pair of row *r*.
+
+.. list-table:: Effective pair of a progressive row
+   :header-rows: 1
+
+   * - Field
+     - Range
+     - Taken from
+   * - count *c*
+     - 1 to *P*
+     - ``sub_count_i[r]``
+   * - weight of slot *k*
+     - 0 to 31
+     - The weight of the module's entry in its *k*-th domain, 0 for *k* at or
+       above the module's number of domains
+
+The module is **at rest** in cycle *t* when it is OFF (so at position 0),
+``req(t)`` holds no request of it, it is not in flight in *t* and
+``hint(t)`` (Section 8) does not hold. At the end of every cycle in which the
+module is at rest, the whole pair takes the values of the active set of that
+cycle. In every other cycle the pair is held. After reset the pair holds
+*c* = *P* and the weights of ``RESET_CONFIG``.
+
+The load excludes every cycle in which the module could be accepted, because
+S1 accepts only a module with a request in ``req(t)`` and the bypass only a
+hinted one. A pair therefore never changes between the cycle that accepts a
+step and the S2 cycle that grants it, and a walk keeps one pair from its
+first step up to its last step down. A commit that changes the count or a
+weight of a module that is not at rest takes effect for that module at the
+end of its first cycle at rest after the swap cycle *s*, which is *s* + 1 at
+the earliest, because the active set changes only at the end of *s*. This
+includes an OFF module
+with a request registered across the swap, which makes its next walk at the
+old pair. Section 10.8 gives the weights that each step is charged.
+
+In a used row with *P* = 1, and in every used row of a build without the
+sequencer, the module gates as a single entry and its weights act from the
+swap like those of any other module. The pair of a used row with *P* = 1
+reads *c* = 1 and the active weights of the cycle. The pair of an unused row,
+and of every row in a build without the sequencer, reads zero. The pairs
+leave the availability interface as ``effective_o`` (Section 10.8) and are
+read back through read-only registers of the register unit (Section 11.2).
 
 In the rest of this section *c* is the effective count of a module in a used
 row with *P* of 2 or more in the full build. A module with *c* = 1 switches
@@ -1162,8 +1208,8 @@ Section 7.7, the S2 grant of cycle *t*, ``wake(t)`` of Section 5.2 and
   *p* < *c*. The settle count is not loaded on this transition.
 * The wake latch is set in a cycle where ``wake(t)`` holds and the next state
   is OFF or PARKING, and cleared when the next state is WAKING or ON.
-* *c* is loaded as in Section 10.1, only in a cycle in which the module is
-  fully off.
+* The effective pair, *c* included, is loaded as in Section 10.1, only at
+  the end of a cycle in which the module is at rest.
 
 A reversal therefore waits until the step in the old direction is neither
 registered nor in flight. Because request formation (Section 10.4) drops
@@ -1232,7 +1278,7 @@ changes at the start of the cycle after the grant or state change.
 The sub-clock enables of a row are high from bit 0 upward without a gap, and
 every bit below *P* is high while the module is ON, whatever its count. A
 lower count committed while the module is on does not strand an upper
-sub-entry, because the module keeps its old count until it is fully off and
+sub-entry, because the module keeps its old count until it is at rest and
 its walk down switches off every step that its walk up switched on (design
 review, finding L5).
 
@@ -1325,7 +1371,8 @@ state. A wake is ``wake(t)`` or the wake latch.
 A progressive module can use the idle-domain bypass of Section 7.11 for its
 first step only. The bypass needs the module in OFF, so a hint can raise
 ``clk_en_o`` and the sub-clock enables of step 0 two cycles after the hint,
-as for any module. Every later step of the walk is requested through the
+as for any module, except in the cycle after its effective weights changed
+(Section 7.11). Every later step of the walk is requested through the
 request register. A hint in WAKING or PARKING acts only as a wake.
 
 10.8 Builds, weights and count changes
@@ -1342,29 +1389,69 @@ Section 11.3 in the full build (3 for the vector register file and 2 for an
 L2 bank) and the whole-module weights (12) in the reduced build. The package
 constant ``DefaultConfig`` is the whole-module set.
 
-Every step is charged the entry weight of the active set in each domain of
-the module, whatever the number of sub-entries it switches. With *c* < *P*
-the last step switches *P* - *c* + 1 sub-entries, so the weight committed
-with a count must cover that step.
+In the full build every step of a progressive module in a used row with *P*
+of 2 or more is charged, in each enabled domain of the module, the effective
+weight of that domain's slot (Section 10.1), and never the entry weight of
+the active set. This holds in every place that uses a weight: the checks of
+S1 (Section 7.5), the exact S2 step and the window history (Section 7.6), the
+fit bits of the bypass (Section 7.11) and the telemetry of the step
+(Section 11.5). Every other entry is charged its weight in the active set.
 
-The weights act from the swap of a commit (Section 11.4) on every step
-granted after it, while the count waits until the module is fully off. A
-weight change of a module that is not fully off is therefore charged to its
-later steps, which are still made at the old count. For example, an L2 bank
-at *c* = 1 with a weight of 12 is ON when a commit sets a count of 6 and a
-weight of 2. Its single OFF step still switches all six sub-entries and is
-charged 2 (design review, case R2). The budgets hold across such a commit
-only when the committed weights cover the largest step of both the old and
-the new count. Lower weights can follow in a later commit once the module
-has been fully off. No register reports the effective count, so software
-must know this from its own use of the module.
+The weight committed with a count is the charge of every step at that count,
+and it must cover the largest of them, the last step, which switches
+*P* - *c* + 1 sub-entries. Because the count and the weights are loaded
+together and held through a walk, every step is charged the weight that was
+committed with the count it is made at, whatever the time of the commit. A
+real-current checker can model each sub-entry of a row as drawing *u* weight
+units in each domain of the module. A committed pair (*c*, *w*) covers its
+steps when *w* >= (*P* - *c* + 1) x *u*, and with covering pairs in every
+committed set, the real step of every grant, the number of sub-entries it
+switches times *u*, is at most the weight charged to it.
+
+For example, an L2 bank (*P* = 6) walks at *c* = 2 with a weight of 10 in
+each of its domains and is ON when a commit sets a count of 6 and a weight
+of 2. The bank keeps the pair (2, 10) after the swap. Its first OFF step
+switches sub-entries 1 to 5 and is charged 10, and its second switches
+sub-entry 0 and is charged 10. At the end of its first cycle at rest it
+loads (6, 2), and its next walk up makes six steps of one sub-entry, each
+charged 2 (design review, case R2). An OFF bank with an ON request
+registered across the swap makes its next walk at its old pair in the same
+way.
+
+The exact S2 step and the window history stay exact under this rule. A
+module accepted by S1 in cycle *t* - 1 had a request in ``req(t - 1)``, and
+one accepted by the bypass had ``hint(t - 1)``, so its pair is not loaded at
+the end of *t* - 1, and S2 in *t* charges the weight that S1 or the fit bit
+used. A fit bit is registered one cycle ahead of the bypass, so a module
+whose effective weights changed at the end of *t* - 1 does not qualify for
+the bypass in *t* (Section 7.11).
+
+A walk at an old pair needs its old weights to fit the budgets that a later
+commit sets, or the module could never be admitted again and would stay in
+WAKING or PARKING. A commit is therefore rejected with code 7 when the
+effective weight of a progressive entry, or the active weight that the
+module can still load before the swap, exceeds a budget of the new set
+(Section 11.4). To lower both the weights of a progressive module and the
+budgets below its old weights, software commits the weights first and the
+budgets once the effective registers show the new weights.
+
+The availability interface gives the effective pairs on its output
+``effective_o``, one ``prog_effective_t`` per row of the progressive map
+(``count`` and ``weight[k]`` for slot *k*), and the top level builds the
+admission engine's domain configuration from the active set with the
+weights of progressive entries replaced by the effective weights. The
+register unit exposes each row's effective count and weights as read-only
+registers (Section 11.2). With ``PROGRESSIVE_EN`` = 0 every pair reads zero,
+no entry is replaced and the weights of the active set act from the swap for
+every module.
 
 10.9 Reset
 ----------
 
 While ``rst_ni`` is low every progressive module is OFF at position 0 with
-*c* = *P*, its sub-clock enables are low, its settle count and wake latch
-are clear and it has no request.
+*c* = *P* and the weights of ``RESET_CONFIG`` as its effective pair, its
+sub-clock enables are low, its settle count and wake latch are clear and it
+has no request.
 
 11. Configuration and registers
 ===============================
@@ -1605,13 +1692,13 @@ values are those of the full build.
      - ``ENTRY``
      - RO
      - 0
-     - Queue position (code 2), entry (codes 3 to 5) or progressive row (code 6) of the first failure
+     - Queue position (code 2), entry (codes 3 to 5 and 7) or progressive row (code 6) of the first failure
    * - ``COMMIT_RESULT``
      - [21:16]
      - ``MODULE``
      - RO
      - 0
-     - Module without an enabled entry (code 5) or of the failing row (code 6), otherwise 0
+     - Module without an enabled entry (code 5), of the failing row (code 6) or of the failing entry (code 7), otherwise 0
    * - ``AGING``
      - [7:0]
      - ``THRESHOLD``
@@ -1664,8 +1751,11 @@ The result codes of ``COMMIT_RESULT`` are listed below. ``DOMAIN``,
    * - 6
      - ``SUB_COUNT``
      - The sub-entry count of progressive row ``ENTRY`` is outside 1 to the row's count in ``PROGRESSIVE_MAP``; ``MODULE`` is the row's module and ``DOMAIN`` is 0
+   * - 7
+     - ``WEIGHT_IN_USE``
+     - Entry ``ENTRY`` of ``DOMAIN`` is enabled, belongs to progressive module ``MODULE``, and the module's effective weight in ``DOMAIN`` or the entry's weight in the active set is above a normal or fallback budget of the shadow set
 
-Codes 7 to 15 are not used.
+Codes 8 to 15 are not used.
 
 11.2.2 Flags and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1927,8 +2017,9 @@ outside 1 to *P*\ :sub:`r` is found by the commit (code 6).
 
 The active counts go to the progressive sequencer. They change with the rest
 of the active set at the end of the swap cycle *s* (Section 11.4). A new
-count takes effect for a module only while it is fully off: a partly
-sequenced module keeps its old count until its sequence ends (Section 10).
+count, and a new weight of a progressive entry, takes effect for a module
+only at the end of a cycle in which it is at rest. A module that is not at
+rest keeps its effective pair until its walk ends (Section 10.1).
 
 11.3 Default configuration
 --------------------------
@@ -2010,12 +2101,26 @@ set.
    * - 6
      - The sub-entry count of every used progressive row *r* lies in 1 to *P*\ :sub:`r`
      - Row *r*
+   * - 7
+     - No enabled entry of a progressive module has an effective weight, or a weight in the active set, above any budget of its domain's normal or fallback set
+     - Entry *e*
 
 The reported failure is the first in this order: domain 0 to
 ``NUM_DOMAINS`` - 1, and within a domain code 2, then code 3, then code 4,
-each at its lowest failing position or entry; after every domain, code 5 at
-the lowest failing module, and then code 6 at the lowest failing row. Disabled entries and the weights of entries
-without a module are not checked. No rule relates the budgets to each other.
+then code 7, each at its lowest failing position or entry; after every
+domain, code 5 at the lowest failing module, and then code 6 at the lowest
+failing row. Disabled entries and the weights of entries without a module
+are not checked. No rule relates the budgets to each other.
+
+Code 7 applies to the entries of the modules of used rows in the full build
+(Section 10.1), and the budgets it uses are those of the shadow set. The
+effective weight of a row is the one in the slot of domain *d*, read in the
+first check stage of domain *d*, and the active weight is that of the same
+entry in the active set, whether or not the entry is enabled there. Between
+that stage and the swap an effective weight can change only by a load from
+the active set, which holds still while ``BUSY`` is set, so every weight that
+a module can walk at after the swap has been checked. The rule keeps every
+walk at an old pair admissible under the new budgets (Section 10.8).
 
 A commit runs through the cycles below, with *c* the access phase of the
 ``CTRL`` write that sets ``COMMIT`` while ``BUSY`` is clear, and *D* =
@@ -2039,7 +2144,7 @@ A commit runs through the cycles below, with *c* the access phase of the
    * - *s*
      - Swap cycle: the first held cycle in which S2 is empty, *r* + 1 when no domain accepted anything in *r*, *r* + 2 otherwise. S1 and the bypass accept nothing. At the end of *s* the active set takes the shadow set, ``HOLD`` and ``BUSY`` clear, ``COMMIT_RESULT`` becomes code 1 and ``IRQ_STATUS.DONE`` is set
    * - *s* + 1
-     - S1 and S2 use the new set, and the sequencer sees the new sub-entry counts. The fit bits are 0, because they were computed under the hold
+     - S1 and S2 use the new set, and the sequencer sees the new sub-entry counts. A progressive module at rest in *s* + 1 takes its new effective pair at the end of *s* + 1, and one that is not keeps its old pair (Section 10.1). The fit bits are 0, because they were computed under the hold
    * - *s* + 2
      - The bypass may accept again, with fit bits computed under the new set
 
@@ -2054,9 +2159,10 @@ with ``COMMIT`` set in that interval is ignored
 without error, and its ``CLEAR`` bit still acts. Reads of the shadow set
 are allowed while busy.
 
-Requests, ages, heads, the window history and the sequence position of
-every progressive module survive a commit, and pending requests are scanned
-under the new set. In cycle *s* + 1, a domain whose queue order, entry
+Requests, ages, heads, the window history and the sequence position and
+effective pair of every progressive module survive a commit, and pending
+requests are scanned under the new set, with the effective weights of
+progressive modules that are not yet at rest. In cycle *s* + 1, a domain whose queue order, entry
 classes or candidates differ from those of *s* accepts nothing, because S1 reloads its copy of the scan order in that cycle. The
 hold raises no freeze and no fallback, and a commit changes no counter.
 
@@ -2125,7 +2231,7 @@ counters stay, but ``THROTTLE`` stays zero without the droop loop.
    * - ``DROOP_EN``
      - ``SENSOR_FAULT``, ``SENSOR_THRESHOLD``, ``SENSOR_RANGE``, ``SENSOR_RUN``, ``SENSOR_STUCK``, ``SENSOR_MISSING``, ``SENSOR_KIND0`` to ``SENSOR_KIND3``, bit 4 of ``IRQ_STATUS`` and ``IRQ_ENABLE``
    * - ``PROGRESSIVE_EN``
-     - ``SUB_COUNT``; no row is used, so code 6 never occurs
+     - ``SUB_COUNT`` and the effective pair registers; no row is used, so codes 6 and 7 never occur
 
 The addresses of removed registers stay mapped, so a read or write of them
 completes without error, except a write to a read-only ``SENSOR_KIND``
@@ -2169,8 +2275,10 @@ requirements name.
      - Rejected with code and location, active set unchanged
    * - Commit while transitions are pending
      - Pending requests survive and are admitted once under the new set
-   * - Sub-entry count committed while its module is partly sequenced
-     - The module ends its sequence with the old count and takes the new count while fully off
+   * - Sub-entry count or progressive weight committed while its module is not at rest
+     - The module ends its walk at its old effective pair, charged the old weights, and takes the new pair at the end of its first cycle at rest
+   * - Budget committed below a progressive module's effective or active weight
+     - Commit rejected with code 7 and the entry, active set unchanged
    * - Sub-entry count outside 1 to the map's count
      - Commit rejected with code 6 and the row, active set unchanged
    * - Budget tightened mid-window
