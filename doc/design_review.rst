@@ -238,11 +238,10 @@ The table lists the cases found by reading the plan a second time.
        10.1, 10.8 and 7.11).
      - top / r2_commit_during_walk and top / r2_registered_request, written
        against the interface; assertions ``PairLoadsOnlyAtRest``,
-       ``PairHeldWhileWalking`` and ``PairCountMatchesSequencer`` of
-       ``bdt_avail``, ``CountLoadsOnlyWhenEmpty`` and
-       ``CountHeldUnlessLoaded`` of ``bdt_prog_seq``, and
-       ``ChargedWeightIsEffective`` at the top level; top /
-       cfg_sub_count_commit and top_prog / l5_commit_count for the counts
+       ``PairHeldThroughStep`` and ``PairChangeFlagged`` of ``bdt_avail``
+       and ``CountLoadsOnlyWhenEmpty`` and ``CountHeldUnlessLoaded`` of
+       ``bdt_prog_seq``; top / cfg_sub_count_commit and top_prog /
+       l5_commit_count for the counts
    * - R3
      - In the reduced build the sub-clock enables are held low, so an L2
        bank becomes available with its sub-clocks stopped, or, read as high,

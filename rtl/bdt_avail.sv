@@ -5,32 +5,37 @@
 module bdt_avail
   import bdt_pkg::*;
 #(
-  parameter int unsigned      NUM_MODULES     = MaxModules,
-  parameter int unsigned      NUM_PROGRESSIVE = DefaultNumProgressive,
-  parameter progressive_map_t PROGRESSIVE_MAP = DefaultProgressiveMap,
-  parameter bit               PROGRESSIVE_EN  = 1'b1
+  parameter int unsigned         NUM_MODULES     = MaxModules,
+  parameter int unsigned         NUM_PROGRESSIVE = DefaultNumProgressive,
+  parameter progressive_map_t    PROGRESSIVE_MAP = DefaultProgressiveMap,
+  parameter bit                  PROGRESSIVE_EN  = 1'b1,
+  // Effective weights of each row after reset
+  parameter prog_weights_array_t RESET_WEIGHT    = '0
 ) (
-  input  logic                                                 clk_i,
+  input  logic                                                     clk_i,
   // Assertions sample the reset in their disable condition
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                                                 rst_ni,
+  input  logic                                                     rst_ni,
   /* verilator lint_on SYNCASYNCNET */
-  input  module_cfg_t [    NUM_MODULES-1:0]                    module_cfg_i,
-  input  logic        [    NUM_MODULES-1:0]                    demand_i,
-  input  logic        [    NUM_MODULES-1:0]                    hint_i,
-  input  logic        [    NUM_MODULES-1:0]                    idle_i,
-  input  logic        [    NUM_MODULES-1:0]                    grant_i,
-  input  logic        [    NUM_MODULES-1:0]                    grant_on_i,
-  input  logic        [    NUM_MODULES-1:0]                    in_flight_i,
+  input  module_cfg_t     [    NUM_MODULES-1:0]                    module_cfg_i,
+  input  logic            [    NUM_MODULES-1:0]                    demand_i,
+  input  logic            [    NUM_MODULES-1:0]                    hint_i,
+  input  logic            [    NUM_MODULES-1:0]                    idle_i,
+  input  logic            [    NUM_MODULES-1:0]                    grant_i,
+  input  logic            [    NUM_MODULES-1:0]                    grant_on_i,
+  input  logic            [    NUM_MODULES-1:0]                    in_flight_i,
   // Read only by the sequencers and the range check
   /* verilator lint_off UNUSEDSIGNAL */
-  input  sub_count_t  [NUM_PROGRESSIVE-1:0]                    sub_count_i,
+  input  sub_count_t      [NUM_PROGRESSIVE-1:0]                    sub_count_i,
+  input  prog_weights_t   [NUM_PROGRESSIVE-1:0]                    weight_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  output request_t    [    NUM_MODULES-1:0]                    req_o,
-  output logic        [    NUM_MODULES-1:0]                    module_off_o,
-  output logic        [    NUM_MODULES-1:0]                    clk_en_o,
-  output logic        [    NUM_MODULES-1:0]                    available_o,
-  output logic        [NUM_PROGRESSIVE-1:0][MaxSubEntries-1:0] sub_clk_en_o
+  output request_t        [    NUM_MODULES-1:0]                    req_o,
+  output logic            [    NUM_MODULES-1:0]                    module_off_o,
+  output logic            [    NUM_MODULES-1:0]                    clk_en_o,
+  output logic            [    NUM_MODULES-1:0]                    available_o,
+  output logic            [NUM_PROGRESSIVE-1:0][MaxSubEntries-1:0] sub_clk_en_o,
+  output prog_effective_t [NUM_PROGRESSIVE-1:0]                    effective_o,
+  output logic            [    NUM_MODULES-1:0]                    pair_changed_o
 );
 
   `include "bdt_assert.svh"
@@ -89,11 +94,14 @@ module bdt_avail
     if (Row < MaxProgressive) begin : g_sequenced
       localparam int unsigned SubCount = int'(PROGRESSIVE_MAP[Row].sub_count);
 
-      logic fully_off;
+      logic          at_rest;
+      sub_count_t    count;
+      prog_weights_t weight_q;
+      logic          changed_q;
 
-      // A new count is taken only while the module is OFF with no step
-      // registered or in flight.
-      assign fully_off = module_off_o[m] && !req_o[m].valid && !in_flight_i[m];
+      // The pair is loaded only while neither S1 nor the bypass can accept
+      // the module: OFF, nothing registered or in flight, and no hint.
+      assign at_rest = module_off_o[m] && !req_o[m].valid && !in_flight_i[m] && !hint_i[m];
 
       bdt_prog_seq #(
         .SUB_COUNT(SubCount)
@@ -101,14 +109,31 @@ module bdt_avail
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .count_i     (sub_count_i[Row]),
-        .load_i      (fully_off),
+        .load_i      (at_rest),
         .step_up_i   (grant_i[m] && grant_on_i[m]),
         .step_down_i (grant_i[m] && !grant_on_i[m]),
         .sub_clk_en_o(sub_clk_en_o[Row]),
         .full_o      (full),
         .last_o      (last),
-        .completes_o (completes)
+        .completes_o (completes),
+        .count_o     (count)
       );
+
+      // Effective weights, loaded with the count. The fit bits of the bypass
+      // are registered a cycle ahead, so a change blocks the bypass for one
+      // cycle.
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          weight_q  <= RESET_WEIGHT[Row];
+          changed_q <= 1'b0;
+        end else begin
+          if (at_rest) weight_q <= weight_i[Row];
+          changed_q <= at_rest && (weight_i[Row] != weight_q);
+        end
+      end
+
+      assign effective_o[Row]  = '{count: count, weight: weight_q};
+      assign pair_changed_o[m] = changed_q;
 
 `ifndef SYNTHESIS
       // Cycles every wired sub-clock has been on, for the settle check
@@ -135,10 +160,18 @@ module bdt_avail
       `BDT_ASSERT(AvailableNeedsEverySubClock,
                   available_o[m] |-> &sub_clk_en_o[Row][SubCount-1:0])
       `BDT_ASSERT(AvailableAfterSettle, $rose(available_o[m]) |-> settled_q >= settle_min)
+      `BDT_ASSERT(PairLoadsOnlyAtRest, !at_rest |=> $stable(effective_o[Row]))
+      `BDT_ASSERT(PairHeldThroughStep, grant_i[m] |-> $stable(effective_o[Row]))
+      `BDT_ASSERT(PairChangeFlagged, pair_changed_o[m] == !$stable(weight_q))
+      `BDT_COVER(PairChangedAtRest, pair_changed_o[m])
+      `BDT_COVER(HintedAtRestWithNewPair,
+                 module_off_o[m] && hint_i[m] && !req_o[m].valid && weight_i[Row] != weight_q)
     end else begin : g_single
       assign full      = 1'b1;
       assign last      = 1'b1;
       assign completes = 1'b1;
+
+      assign pair_changed_o[m] = 1'b0;
     end
 
     bdt_gate_fsm u_gate (
@@ -178,7 +211,14 @@ module bdt_avail
                   sub_count_i[r] >= sub_count_t'(1) && sub_count_i[r] <= sub_count_t'(SubCount))
     end
 
+    // A row gating as one entry uses the weights of the active set.
     if (!row_sequenced(r)) begin : g_follow
+      if (PROGRESSIVE_EN && row_used(r)) begin : g_single_pair
+        assign effective_o[r] = '{count: sub_count_t'(1), weight: weight_i[r]};
+      end else begin : g_no_pair
+        assign effective_o[r] = '0;
+      end
+
       for (genvar s = 0; s < MaxSubEntries; s++) begin : g_sub
         if (row_used(r) && (s < SubCount)) begin : g_on
           assign sub_clk_en_o[r][s] = clk_en_o[ModuleId];

@@ -13,20 +13,23 @@ module bdt_cfg_validate
   parameter progressive_map_t PROGRESSIVE_MAP = DefaultProgressiveMap,
   parameter bit               PROGRESSIVE_EN  = 1'b1
 ) (
-  input  logic                          clk_i,
+  input  logic                                   clk_i,
   // Assertions sample the reset in their disable condition
   /* verilator lint_off SYNCASYNCNET */
-  input  logic                          rst_ni,
+  input  logic                                   rst_ni,
   /* verilator lint_on SYNCASYNCNET */
-  input  logic                          start_i,
+  input  logic                                   start_i,
   // Order fields and entries past NUM_ENTRIES are zero and not read
   /* verilator lint_off UNUSEDSIGNAL */
-  input  domain_cfg_t [NUM_DOMAINS-1:0] shadow_i,
+  input  domain_cfg_t      [    NUM_DOMAINS-1:0] shadow_i,
   // Unused progressive rows are zero and not read
-  input  sub_count_array_t              sub_count_i,
+  input  sub_count_array_t                       sub_count_i,
+  // Only the entries of progressive modules are read
+  input  prog_effective_t  [NUM_PROGRESSIVE-1:0] effective_i,
+  input  domain_cfg_t      [    NUM_DOMAINS-1:0] active_i,
   /* verilator lint_on UNUSEDSIGNAL */
-  output logic                          decide_o,
-  output commit_result_t                result_o
+  output logic                                   decide_o,
+  output commit_result_t                         result_o
 );
 
   `include "bdt_assert.svh"
@@ -83,6 +86,11 @@ module bdt_cfg_validate
 
   localparam row_mask_t UsedRow = used_rows();
 
+  localparam prog_slot_table_t ProgSlot = progressive_slots(
+      FLOORPLAN, NUM_DOMAINS, NUM_ENTRIES, NUM_MODULES, PROGRESSIVE_MAP, NUM_PROGRESSIVE,
+      PROGRESSIVE_EN
+  );
+
   // ==========================================================================
   // Priority encoder
   // ==========================================================================
@@ -106,15 +114,33 @@ module bdt_cfg_validate
   logic        run_q;
   domain_id_t  index_q;
   domain_cfg_t selected;
+  entry_mask_t progressive_selected;
+  weight_t     [NUM_ENTRIES-1:0] effective_selected;
+  weight_t     [NUM_ENTRIES-1:0] active_selected;
   entry_mask_t order_fail_d, order_fail_q;
   entry_mask_t normal_fail_d, normal_fail_q;
   entry_mask_t fallback_fail_d, fallback_fail_q;
+  entry_mask_t in_use_fail_d, in_use_fail_q;
   entry_mask_t enabled_d, enabled_q;
 
+  // The effective weights are read live. Between this stage and the swap a
+  // module can only load them from the active set, which is checked too.
   always_comb begin
-    selected = '0;
+    selected             = '0;
+    progressive_selected = '0;
+    effective_selected   = '0;
+    active_selected      = '0;
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
-      if (index_q == domain_id_t'(d)) selected = shadow_i[d];
+      if (index_q == domain_id_t'(d)) begin
+        selected = shadow_i[d];
+        for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+          if (ProgSlot[d][e].valid) begin
+            progressive_selected[e] = 1'b1;
+            effective_selected[e]   = effective_i[ProgSlot[d][e].row].weight[ProgSlot[d][e].slot];
+            active_selected[e]      = active_i[d].entry[e].weight;
+          end
+        end
+      end
     end
   end
 
@@ -137,6 +163,11 @@ module bdt_cfg_validate
       enabled_d[e]       = selected.entry[e].enable;
       normal_fail_d[e]   = enabled_d[e] && over_budget(selected.entry[e].weight, selected.normal);
       fallback_fail_d[e] = enabled_d[e] && over_budget(selected.entry[e].weight, selected.fallback);
+      in_use_fail_d[e]   = enabled_d[e] && progressive_selected[e]
+                        && (over_budget(effective_selected[e], selected.normal)
+                            || over_budget(effective_selected[e], selected.fallback)
+                            || over_budget(active_selected[e], selected.normal)
+                            || over_budget(active_selected[e], selected.fallback));
     end
   end
 
@@ -155,7 +186,7 @@ module bdt_cfg_validate
   commit_result_t         domain_result;
 
   always_comb begin
-    domain_failed = |{order_fail_q, normal_fail_q, fallback_fail_q};
+    domain_failed = |{order_fail_q, normal_fail_q, fallback_fail_q, in_use_fail_q};
     domain_result = '{
       module_id: '0,
       entry:     '0,
@@ -171,6 +202,17 @@ module bdt_cfg_validate
     end else if (|fallback_fail_q) begin
       domain_result.code  = CommitWeightFallback;
       domain_result.entry = first_set(fallback_fail_q);
+    end else if (|in_use_fail_q) begin
+      domain_result.code  = CommitWeightInUse;
+      domain_result.entry = first_set(in_use_fail_q);
+      for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+        for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+          if (ProgSlot[d][e].valid && (check_index_q == domain_id_t'(d))
+              && (domain_result.entry == entry_id_t'(e))) begin
+            domain_result.module_id = FLOORPLAN[d][e].module_id;
+          end
+        end
+      end
     end
   end
 
@@ -265,6 +307,7 @@ module bdt_cfg_validate
       order_fail_q    <= '0;
       normal_fail_q   <= '0;
       fallback_fail_q <= '0;
+      in_use_fail_q   <= '0;
       enabled_q       <= '0;
       sub_fail_q      <= '0;
       check_q         <= 1'b0;
@@ -277,6 +320,7 @@ module bdt_cfg_validate
       order_fail_q    <= order_fail_d;
       normal_fail_q   <= normal_fail_d;
       fallback_fail_q <= fallback_fail_d;
+      in_use_fail_q   <= in_use_fail_d;
       enabled_q       <= enabled_d;
       sub_fail_q      <= sub_fail_d;
       check_q         <= run_q;
@@ -315,7 +359,8 @@ module bdt_cfg_validate
                                                                  CommitWeightNormal,
                                                                  CommitWeightFallback,
                                                                  CommitNoDomain,
-                                                                 CommitSubCount})
+                                                                 CommitSubCount,
+                                                                 CommitWeightInUse})
   `BDT_ASSERT(SubCountStableWhileChecking, run_q |-> $stable(sub_count_i))
   `BDT_ASSERT(OneFirstModule, $onehot0(uncovered_first) && ((uncovered != '0) == (uncovered_first != '0)))
   `BDT_ASSERT(OneFirstRow, $onehot0(row_first) && ((sub_fail_q != '0) == (row_first != '0)))

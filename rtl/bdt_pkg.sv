@@ -408,14 +408,31 @@ package bdt_pkg;
     sensor_count_t missing_count;    // cycles without a valid sample for a fault, 0 off
   } droop_cfg_t;
 
+  // Weight of a progressive module in each of its domains, lowest domain first
+  typedef weight_t [MaxModuleDomains-1:0] prog_weights_t;
+
   // Count and per-domain weights that a progressive module walks at, in the
   // order of its domains in the module map
   typedef struct packed {
-    sub_count_t                        count;
-    weight_t [MaxModuleDomains-1:0]    weight;
+    sub_count_t    count;
+    prog_weights_t weight;
   } prog_effective_t;
 
   typedef prog_effective_t [MaxProgressive-1:0] prog_effective_array_t;
+  typedef prog_weights_t   [MaxProgressive-1:0] prog_weights_array_t;
+
+  // Progressive row and domain slot of each floorplan entry
+  localparam int unsigned ProgRowWidth = $clog2(MaxProgressive);
+  localparam int unsigned SlotWidth    = $clog2(MaxModuleDomains);
+
+  typedef struct packed {
+    logic                    valid;
+    logic [ProgRowWidth-1:0] row;
+    logic [SlotWidth-1:0]    slot;
+  } prog_slot_t;
+
+  typedef prog_slot_t [MaxEntries-1:0]  prog_slot_row_t;
+  typedef prog_slot_row_t [MaxDomains-1:0] prog_slot_table_t;
 
   typedef domain_cfg_t [MaxDomains-1:0]     domain_cfg_array_t;
   typedef module_cfg_t [MaxModules-1:0]     module_cfg_array_t;
@@ -565,6 +582,36 @@ package bdt_pkg;
       cfg.sub_count[r] = progressive_map[r].sub_count;
     end
     return cfg;
+  endfunction
+
+  // Entries whose weight is the effective weight of a used progressive row.
+  // A module's slots number its domains in ascending order.
+  function automatic prog_slot_table_t progressive_slots(
+      input floorplan_t fp, input int unsigned num_domains, input int unsigned num_entries,
+      input int unsigned num_modules, input progressive_map_t progressive_map,
+      input int unsigned num_progressive, input bit progressive);
+    prog_slot_table_t table_out;
+    int unsigned      slot;
+    table_out = '0;
+    for (int unsigned r = 0; r < num_progressive && r < MaxProgressive; r++) begin
+      if (progressive && (progressive_map[r].sub_count != '0)
+          && (int'(progressive_map[r].module_id) < num_modules)) begin
+        slot = 0;
+        for (int unsigned d = 0; d < num_domains; d++) begin
+          for (int unsigned e = 0; e < num_entries; e++) begin
+            if (fp[d][e].valid && (fp[d][e].module_id == progressive_map[r].module_id)) begin
+              table_out[d][e] = '{
+                valid: 1'b1,
+                row:   ProgRowWidth'(r),
+                slot:  SlotWidth'(slot)
+              };
+              slot++;
+            end
+          end
+        end
+      end
+    end
+    return table_out;
   endfunction
 
   // Whole-module weights, as in a build without the sequencer. The top level's

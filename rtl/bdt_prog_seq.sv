@@ -19,7 +19,8 @@ module bdt_prog_seq
   output logic [MaxSubEntries-1:0] sub_clk_en_o,
   output logic                     full_o,
   output logic                     last_o,
-  output logic                     completes_o
+  output logic                     completes_o,
+  output sub_count_t               count_o
 );
 
   `include "bdt_assert.svh"
@@ -40,7 +41,7 @@ module bdt_prog_seq
   // Effective count
   // ==========================================================================
 
-  // The count is loaded only while the module is fully off, so the position
+  // The count is loaded only while the module is at rest, so the position
   // is 0 and no step of the old count is pending.
   assign count_d = load_i ? count_i : count_q;
 
@@ -91,6 +92,7 @@ module bdt_prog_seq
   assign full_o       = |(on_q & last_step);
   assign last_o       = !on_q[1];
   assign completes_o  = |({on_q[SUB_COUNT-2:0], 1'b1} & last_step);
+  assign count_o      = count_q;
 
   // ==========================================================================
   // Assertions

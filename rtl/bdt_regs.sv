@@ -43,6 +43,7 @@ module bdt_regs
   output global_cfg_t                                       global_cfg_o,
   output droop_cfg_t                                        droop_cfg_o,
   output sub_count_t    [NUM_PROGRESSIVE-1:0]               sub_count_o,
+  input  prog_effective_t [NUM_PROGRESSIVE-1:0]             effective_i,
 
   // Commit hold
   input  logic                                              s2_busy_i,
@@ -579,6 +580,8 @@ module bdt_regs
     .start_i    (start),
     .shadow_i   (shadow_q),
     .sub_count_i(sub_shadow_q),
+    .effective_i(effective_i),
+    .active_i   (active_q),
     .decide_o   (decide),
     .result_o   (check_result)
   );

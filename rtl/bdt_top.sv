@@ -57,6 +57,31 @@ module bdt_top
   `include "bdt_assert.svh"
 
   // ==========================================================================
+  // Progressive entries
+  // ==========================================================================
+
+  localparam prog_slot_table_t ProgSlot = progressive_slots(
+      FLOORPLAN, NUM_DOMAINS, NUM_ENTRIES, NUM_MODULES, PROGRESSIVE_MAP, NUM_PROGRESSIVE,
+      PROGRESSIVE_EN
+  );
+
+  // Weights of each row's module in the reset set, lowest domain first
+  function automatic prog_weights_array_t reset_weights();
+    prog_weights_array_t weights;
+    weights = '0;
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        if (ProgSlot[d][e].valid) begin
+          weights[ProgSlot[d][e].row][ProgSlot[d][e].slot] = RESET_CONFIG.domain[d].entry[e].weight;
+        end
+      end
+    end
+    return weights;
+  endfunction
+
+  localparam prog_weights_array_t ResetWeight = reset_weights();
+
+  // ==========================================================================
   // Configuration, flags and telemetry
   // ==========================================================================
 
@@ -151,11 +176,28 @@ module bdt_top
   logic     [NUM_MODULES-1:0] grant_on;
   logic     [NUM_MODULES-1:0] in_flight;
 
+  prog_weights_t   [NUM_PROGRESSIVE-1:0] active_weight;
+  prog_effective_t [NUM_PROGRESSIVE-1:0] effective;
+  logic            [    NUM_MODULES-1:0] pair_changed;
+
+  // Active weights of each progressive row
+  always_comb begin
+    active_weight = '0;
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        if (ProgSlot[d][e].valid) begin
+          active_weight[ProgSlot[d][e].row][ProgSlot[d][e].slot] = domain_cfg[d].entry[e].weight;
+        end
+      end
+    end
+  end
+
   bdt_avail #(
     .NUM_MODULES    (NUM_MODULES),
     .NUM_PROGRESSIVE(NUM_PROGRESSIVE),
     .PROGRESSIVE_MAP(PROGRESSIVE_MAP),
-    .PROGRESSIVE_EN (PROGRESSIVE_EN)
+    .PROGRESSIVE_EN (PROGRESSIVE_EN),
+    .RESET_WEIGHT   (ResetWeight)
   ) u_avail (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -166,12 +208,15 @@ module bdt_top
     .grant_i     (grant),
     .grant_on_i  (grant_on),
     .in_flight_i (in_flight),
-    .sub_count_i (sub_count),
-    .req_o       (req),
-    .module_off_o(module_off),
-    .clk_en_o    (clk_en_o),
-    .available_o (available_o),
-    .sub_clk_en_o(sub_clk_en_o)
+    .sub_count_i   (sub_count),
+    .weight_i      (active_weight),
+    .req_o         (req),
+    .module_off_o  (module_off),
+    .clk_en_o      (clk_en_o),
+    .available_o   (available_o),
+    .sub_clk_en_o  (sub_clk_en_o),
+    .effective_o   (effective),
+    .pair_changed_o(pair_changed)
   );
 
   // ==========================================================================
@@ -217,9 +262,27 @@ module bdt_top
   // Admission engine
   // ==========================================================================
 
-  logic                                   s2_busy;
-  sum_t [NUM_DOMAINS-1:0]                 step;
-  logic [NUM_DOMAINS-1:0][EntryIdWidth:0] denied;
+  logic                                          s2_busy;
+  sum_t        [NUM_DOMAINS-1:0]                 step;
+  logic        [NUM_DOMAINS-1:0][EntryIdWidth:0] denied;
+  domain_cfg_t [NUM_DOMAINS-1:0]                 charged_cfg;
+  logic        [NUM_MODULES-1:0]                 bypass_hint;
+
+  // The engine charges every entry of a progressive module its effective
+  // weight. The table is constant, so this is wiring.
+  always_comb begin
+    charged_cfg = domain_cfg;
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        if (ProgSlot[d][e].valid) begin
+          charged_cfg[d].entry[e].weight = effective[ProgSlot[d][e].row].weight[ProgSlot[d][e].slot];
+        end
+      end
+    end
+  end
+
+  // A fit bit taken under weights that changed since may not admit a bypass.
+  assign bypass_hint = hint & ~pair_changed;
 
   bdt_admission #(
     .NUM_MODULES     (NUM_MODULES),
@@ -230,11 +293,11 @@ module bdt_top
   ) u_admission (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .domain_cfg_i     (domain_cfg),
+    .domain_cfg_i     (charged_cfg),
     .aging_threshold_i(global_cfg.aging_threshold),
     .req_i            (req),
     .module_off_i     (module_off),
-    .bypass_hint_i    (hint),
+    .bypass_hint_i    (bypass_hint),
     .freeze_i         (freeze),
     .fallback_i       (fallback),
     .hold_i           (hold),
@@ -300,6 +363,7 @@ module bdt_top
     .global_cfg_o     (global_cfg),
     .droop_cfg_o      (droop_cfg),
     .sub_count_o      (sub_count),
+    .effective_i      (effective),
     .s2_busy_i        (s2_busy),
     .hold_o           (hold),
     .access_flag_i    (access_flag),
@@ -322,6 +386,24 @@ module bdt_top
   for (genvar m = 0; m < NUM_MODULES; m++) begin : g_check
     `BDT_ASSERT(ClockRisesOnGrant, $rose(clk_en_o[m]) |-> $past(grant[m] && grant_on[m]))
     `BDT_ASSERT(AvailableNeedsClock, available_o[m] |-> clk_en_o[m])
+  end
+
+  // Every walk in progress can still be admitted under the active budgets.
+  function automatic logic over_budget(input weight_t weight, input budget_set_t budgets);
+    return (budget_t'(weight) > budgets.up) || (budget_t'(weight) > budgets.down)
+        || (window_budget_t'(weight) > budgets.window_up)
+        || (window_budget_t'(weight) > budgets.window_down);
+  endfunction
+
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_charge_check
+    for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry
+      if (ProgSlot[d][e].valid) begin : g_progressive
+        `BDT_ASSERT(EffectiveWeightWithinBudgets,
+                    !domain_cfg[d].entry[e].enable
+                    || (!over_budget(charged_cfg[d].entry[e].weight, domain_cfg[d].normal)
+                        && !over_budget(charged_cfg[d].entry[e].weight, domain_cfg[d].fallback)))
+      end
+    end
   end
 
   `BDT_ASSERT(ReadyOnlyInAccess, pready_o |-> psel_i && penable_i)

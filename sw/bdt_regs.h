@@ -96,6 +96,7 @@
 #define BDT_COMMIT_WEIGHT_FALLBACK  4u
 #define BDT_COMMIT_NO_DOMAIN        5u
 #define BDT_COMMIT_SUB_COUNT        6u
+#define BDT_COMMIT_WEIGHT_IN_USE    7u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define BDT_IRQ_DONE                (1u << 0)

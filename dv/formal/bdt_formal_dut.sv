@@ -88,6 +88,7 @@ module bdt_formal_dut
     .grant_on_i   (grant_on_o),
     .in_flight_i  (in_flight_o),
     .sub_count_i  (sub_count_i),
+    .weight_i     ('0),
     .req_o        (req_o),
     .module_off_o (module_off_o),
     .clk_en_o     (clk_en_o),

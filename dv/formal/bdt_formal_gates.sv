@@ -76,6 +76,7 @@ module bdt_formal_gates
     .grant_on_i   (grant_on_i),
     .in_flight_i  (in_flight_i),
     .sub_count_i  (GatesMap[0].sub_count),
+    .weight_i     ('0),
     .req_o        (req),
     .module_off_o (module_off),
     .clk_en_o     (clk_en),

@@ -66,6 +66,7 @@ module bdt_avail_tb
     .grant_on_i  (grant_on),
     .in_flight_i (in_flight),
     .sub_count_i (sub_count),
+    .weight_i    ('0),
     .req_o       (req),
     .module_off_o(module_off),
     .clk_en_o    (clk_en),

@@ -91,6 +91,7 @@ module bdt_regs_tb
     .global_cfg_o     (global_cfg),
     .droop_cfg_o      (droop_cfg),
     .sub_count_o      (sub_count),
+    .effective_i      ('0),
     .s2_busy_i        (s2_busy),
     .hold_o           (hold),
     .access_flag_i    (access_flag),
