@@ -154,15 +154,31 @@ module bdt_avail
           settled_q <= settled_q + 1'b1;
         end
       end
+
+      // The pair and rest flag of the cycle before, kept in registers because
+      // $past read a wrong value in the first cycle after reset here.
+      prog_effective_t pair_before_q;
+      logic            rest_before_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          pair_before_q <= '{count: sub_count_t'(SubCount), weight: RESET_WEIGHT[Row]};
+          rest_before_q <= 1'b0;
+        end else begin
+          pair_before_q <= effective_o[Row];
+          rest_before_q <= at_rest;
+        end
+      end
 `endif
 
       `BDT_ASSERT(ClockFollowsFirstSubEntry, clk_en_o[m] == sub_clk_en_o[Row][0])
       `BDT_ASSERT(AvailableNeedsEverySubClock,
                   available_o[m] |-> &sub_clk_en_o[Row][SubCount-1:0])
       `BDT_ASSERT(AvailableAfterSettle, $rose(available_o[m]) |-> settled_q >= settle_min)
-      `BDT_ASSERT(PairLoadsOnlyAtRest, !at_rest |=> $stable(effective_o[Row]))
-      `BDT_ASSERT(PairHeldThroughStep, grant_i[m] |-> $stable(effective_o[Row]))
-      `BDT_ASSERT(PairChangeFlagged, pair_changed_o[m] == !$stable(weight_q))
+      `BDT_ASSERT(PairLoadsOnlyAtRest, effective_o[Row] == pair_before_q || rest_before_q)
+      `BDT_ASSERT(PairHeldThroughStep, !grant_i[m] || effective_o[Row] == pair_before_q)
+      `BDT_ASSERT(PairChangeFlagged,
+                  pair_changed_o[m] == (effective_o[Row].weight != pair_before_q.weight))
       `BDT_COVER(PairChangedAtRest, pair_changed_o[m])
       `BDT_COVER(HintedAtRestWithNewPair,
                  module_off_o[m] && hint_i[m] && !req_o[m].valid && weight_i[Row] != weight_q)

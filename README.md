@@ -42,8 +42,9 @@ them in the same cycle or by none.
 - Progressive sequencer: the four L2 banks (six sub-entries) and the vector
   register file (four) step one sub-entry per grant, up in ascending and
   down in descending order, and reverse cleanly partway through. The number
-  of steps is programmable from 1 to the wired count and is taken only while
-  the module is fully off.
+  of steps is programmable from 1 to the wired count. A module takes its
+  count and its step weights together, only while it is at rest, so every
+  step is charged the weight committed with the count it is made at.
 - Droop loop per domain: parity, range, stuck and missing checks, median of
   three, persistence, three throttle levels with hysteresis, freeze of the
   domain's admission, and fallback budgets on a sensor fault.
@@ -224,11 +225,14 @@ Each line is a known issue of the design as it stands, with its reason.
   that limit rests on reasoning only, because the task that looks past it is
   undecided too. The latency tasks have no progressive row, freeze or
   fallback, which formal_sim checks in simulation only.
-- A progressive module that is OFF with an ON request registered across a
-  commit walks at its old sub-entry count under the new weights, because a
-  count is taken only while nothing is registered. A weight changed while a
-  module is not fully off is charged to its later steps (review case R2,
-  interface Section 10.8); the budget guarantee holds in charged weights.
+- The effective count and weights of the progressive rows (interface,
+  Section 10.1) are not yet readable over APB, and no directed test of
+  review cases R2 and R6 (commit code 7) is in the regression yet. The
+  register unit bench drives the validator's effective weights with zero.
+- The formal harnesses connect the admission engine to the active
+  configuration, not to the effective weights of the top level, and tie the
+  availability interface's active weights to zero, so the proofs do not
+  cover the effective pair or the bypass block of its first cycle.
 - Telemetry saturation is not tested, because a 32-bit counter needs about
   2^32 cycles and the tests do not force internal state.
 - Row M08 of the mutant table is proved equivalent for a module that gates
