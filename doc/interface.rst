@@ -679,9 +679,9 @@ from ``hint_i`` is a few gates to the accept register.
 A progressive module whose effective weights changed at the end of cycle
 *t* - 1 (Section 10.1) does not qualify in *t*, because its fit bits were
 computed under the old weights. Its hint then acts as a wake and the module
-is requested through the request register. This happens only in the first
-cycle at rest after a commit changed its weights, or after a walk at an
-older pair, so the wake latency of Section 13 holds in every other case.
+is requested through the request register. The weights change only when a
+module at rest takes weights that a commit changed, so the wake latency of
+Section 13 holds in every cycle but the one after such a change.
 
 7.12 Grant latency
 ------------------
