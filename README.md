@@ -229,6 +229,12 @@ Each line is a known issue of the design as it stands, with its reason.
   Section 10.1) are not yet readable over APB, and no directed test of
   review cases R2 and R6 (commit code 7) is in the regression yet. The
   register unit bench drives the validator's effective weights with zero.
+- The block model of the top-level bench still takes a progressive count
+  whenever the module is OFF with nothing registered or in flight, and
+  charges the weights of the active set. Where a commit changes the count or
+  a weight of a progressive module that is not at rest, it differs from the
+  design: top / random 2 fails at cycle 2532 and top /
+  cfg_o5_commit_pending at cycle 339.
 - The formal harnesses connect the admission engine to the active
   configuration, not to the effective weights of the top level, and tie the
   availability interface's active weights to zero, so the proofs do not
