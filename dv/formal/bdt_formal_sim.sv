@@ -324,6 +324,90 @@ module bdt_formal_sim;
     end
   endtask
 
+  // Modules 0, 1 and 6 of domain 0 carry weight 4 against normal budgets of
+  // 4 and fallback budgets of 12. The three are woken one window apart,
+  // parked together while domain 0 is on fallback, and module 0 is hinted
+  // awake through the bypass once fallback has dropped. Every window then
+  // charged against the normal set must stay within -4.
+  task automatic run_fallback_bypass();
+    logic [NumModules-1:0] domain_modules;
+    logic [NumModules-1:0] parking;
+    logic                  off_seen;
+    logic                  was_off;
+    logic                  bypassed;
+    logic                  woken;
+    domain_modules = NumModules'(11'b000_0100_0011);
+    domain_cfg     = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      domain_cfg[d].normal   = '{up: 8'd4, down: 8'd4, window_up: 10'd4, window_down: 10'd4};
+      domain_cfg[d].fallback = '{up: 8'd12, down: 8'd12, window_up: 10'd12, window_down: 10'd12};
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        domain_cfg[d].order[e] = entry_id_t'(e);
+        if (FormalFloorplan[d][e].valid) begin
+          domain_cfg[d].entry[e].enable = (d == 0) == domain_modules[FormalFloorplan[d][e].module_id];
+          if (d == 0 && domain_modules[FormalFloorplan[d][e].module_id]) begin
+            domain_cfg[d].entry[e].weight = weight_t'(4);
+          end
+        end
+      end
+    end
+    aging_threshold = age_t'(255);
+    module_cfg      = '0;
+    latency_class   = 1'b0;
+    bypassed        = 1'b0;
+    off_seen        = 1'b0;
+    was_off         = 1'b0;
+    woken           = 1'b0;
+    #0;
+    if (!cfg_valid) begin
+      $display("TEST FAILED: directed configuration breaks the commit rules");
+      $fatal(1);
+    end
+    repeat (ResetCycles) @(negedge clk);
+    rst_n  = 1'b1;
+    demand = domain_modules;
+    repeat (CaseCycles / 2) @(negedge clk);
+    if ((clk_en & domain_modules) != domain_modules) begin
+      $display("TEST FAILED: modules of domain 0 not woken in %0d cycles", CaseCycles / 2);
+      $fatal(1);
+    end
+    fallback[0] = 1'b1;
+    repeat (2) @(negedge clk);
+    demand = '0;
+    idle   = domain_modules;
+    // The OFF step of -12 taken under fallback leaves a window deeper than
+    // the normal window_down of 4, so neither the bypass nor the scan may
+    // wake module 0 until that step has left the window. The checker's
+    // window assertions judge every step.
+    for (int unsigned c = 0; c < CaseCycles / 2 && !woken; c++) begin
+      @(posedge clk);
+      $display("cycle %0d after parking: grants %b, OFF states %b, step of domain 0: %0d", c,
+               grant, module_off, step_report[0]);
+      if (u_dut.u_admission.u_bypass.module_bypass_o[0]) bypassed = 1'b1;
+      if (was_off && clk_en[0]) woken = 1'b1;
+      if (module_off[0]) was_off = 1'b1;
+      for (int unsigned m = 0; m < NumModules; m++) begin
+        parking[m] = req[m].valid && req[m].dir == DirOff;
+      end
+      @(negedge clk);
+      // Fallback drops once the three OFF requests are registered, so S1
+      // still takes them under it. Module 0 is hinted one cycle after it is
+      // OFF, when the fit bits taken without fallback are ready.
+      if ((parking & domain_modules) == domain_modules) fallback[0] = 1'b0;
+      hint[0] = off_seen && !woken;
+      off_seen = module_off[0];
+      if (module_off[0]) idle[0] = 1'b0;
+    end
+    if (!woken) begin
+      $display("TEST FAILED: module 0 not woken again in %0d cycles", CaseCycles / 2);
+      $fatal(1);
+    end
+    $display("module 0 woken %s", bypassed ? "through the bypass" : "through the request register");
+    // S2 grants the bypass in the next cycle and the checker charges the
+    // step at the clock enable, one cycle after the grant.
+    repeat (4) @(negedge clk);
+  endtask
+
   string       test_name;
   int unsigned seed;
 
@@ -348,8 +432,9 @@ module bdt_formal_sim;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     case (test_name)
-      "props":       run_props();
-      "shared_case": run_shared_case();
+      "props":           run_props();
+      "shared_case":     run_shared_case();
+      "fallback_bypass": run_fallback_bypass();
       default: begin
         $display("TEST FAILED: unknown test '%s'", test_name);
         $fatal(1);

@@ -27,8 +27,9 @@ them in the same cycle or by none.
 
 - Activity monitors per module: deglitched demand level, decay counter with
   a programmable 10-bit idle threshold (4 to 1023 cycles), minimum
-  on-residency as hysteresis, chatter and stuck detection that stops the
-  idle timer.
+  on-residency as hysteresis, chatter detection, and stuck detection in
+  ticks of 4096 cycles (default 128 ticks, about 0.98 ms at 533 MHz), each
+  of which stops the idle timer.
 - Domain admission engine: 16 queues of up to 12 entries scanned in parallel,
   request register then two stages, separate up and down budgets per cycle
   and per 8-cycle window with 5-bit weights, interval accounting for modules
@@ -74,7 +75,7 @@ The specification is `doc/interface.rst`, the review of the architecture is
 | Progressive sequencer | built, tested at the top level, programmable counts tested through the registers |
 | Droop loop | built, own testbench and top-level tests |
 | Availability interface | built, tested at the top level and in a unit bench of both builds |
-| Configuration and telemetry | built, tested at the top level in both builds and in a register unit bench |
+| Configuration and telemetry | built, tested at the top level in both builds, in a register unit bench and in a telemetry unit bench at a narrow counter width |
 
 ## Use
 
@@ -93,7 +94,9 @@ CI runs the test command with `COVERAGE=1`, then `make coverage` and
 | `make elab` | Yosys `read_slang` of both builds, failing on a latch, loop, undriven or multiply driven net |
 | `make test` | every bench and test of `dv/regression.list`, closing with `N passed, N failed`; with `COVERAGE=1` the benches are built with line, branch and cover-point coverage and each test keeps its data |
 | `make coverage` | merges the data of the last `make test COVERAGE=1` and reports lines and branches per RTL file, the exclusions of `dv/coverage_exclusions.list`, every cover point and every test that the review tables and the targets name; fails on a figure under 90% or a cover point never hit unless `dv/coverage_known_misses.list` lists it (printed as KNOWN-MISS), and always on a named test that did not pass, a run of part of the regression or a missing part of the report |
-| `make synth` | OpenROAD flow synthesis on ASAP7 and a timing report at the slow corner |
+| `make synth` | OpenROAD flow synthesis of the full size on ASAP7, kept hierarchical so that each module is mapped on its own, and a report of the data paths at the slow corner with the worst path of each pipeline group and of the configuration unit |
+| `make pnr` | the stock OpenROAD flow on the reduced size (`bdt_layout_top`) up to the final report, then `syn/pnr_report.py`: nets routed, router DRC errors, setup, hold, recovery and removal slack and TNS at the WC and BC corners, cells and area; fails on a missing report or corner, an unparsed line or a missed criterion; `PNR_BUILD=reduced` lays out the build without the optional units; outside CI |
+| `make gate` | the flow's synthesized netlist of the reduced size in Icarus, every register starting unknown, against `dv/tb/bdt_netlist_tb.sv`: known outputs in and after reset, the `ID` and `AGING` registers, a wake by access and by hint at the cycles of the interface, Sections 5.3 and 7.11, and the return to OFF on idle expiry; outside CI |
 | `make formal` | every SymbiYosys task of `dv/formal/bdt_formal.sby` at 4 domains and 6 entries, with a 20-minute time-out each, outside CI |
 | `make formal-ci` | the tasks of `dv/formal/ci.list` within a time budget, failing on a failed task or on an undecided one that `dv/formal/known_failures.list` does not list; not yet run by CI |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each built on its own copy and run against its catching test or eqy proof, failing on any row not killed, proved equivalent or waived; run by CI after the test command |
@@ -134,8 +137,9 @@ measured each one. Test names are given as bench / test.
 
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
-| Clock at the ASAP7 slow corner, before placement | worst setup slack +215.5 ps at 1876 ps (every unit but the configuration unit, with the droop loop and the sequencer) | 533 MHz | `make synth` |
-| Cells and area after synthesis | 132,351 cells, 16,360 um2 (same run) | | `make synth` |
+| Clock at the ASAP7 slow corner, before placement, reduced size | worst setup slack -405.4 ps at 1876 ps, total negative slack -20,501 ps (every unit, configuration unit included, area mapping) | 533 MHz | `make synth LAYOUT=1` |
+| Cells and area after synthesis, reduced size | 200,886 cells, 21,765 um2 of which 2,270 um2 sequential (same run), in 21 minutes at two cores on a loaded machine | | `make synth LAYOUT=1` |
+| Synthesis of the full size | not finished (known issues) | | `make synth` |
 | Hinted wake in an idle domain to `clk_en_o` | 2 cycles worst over 219 cases, alone, beside busy neighbours and in parallel | at most 2 cycles | `make test` (top / hint_wake_latency) |
 | Wait of an urgent module shared by two domains that each fit it once but not twice | 25 cycles worst, at the bound of the interface, Section 7.12 | within that bound | `make test` (top_cfg / v1_alternate_acceptance) |
 | Filtered sensor crossing to `throttle_o` | 2 cycles, light and heavy, persistence 1 to 7 | at most 3 cycles | `make test` (droop / latency, top / droop_throttle_latency) |
@@ -146,28 +150,36 @@ measured each one. Test names are given as bench / test.
 | Grant latency at 4 domains and 6 entries | not proved: the depth-60 task is undecided after frame 50 | at most 48 cycles, proved to depth 60 | `make formal` (latency) |
 | Last wake of all 64 modules from deep idle | 36 cycles from demand to `clk_en_o` | within the bound of the interface, Section 7.12 | `make test` (top / wake_all_64) |
 | Progressive walk, first grant to `available_o` | 20 cycles for an L2 bank, 14 for the vector register file | as the interface, Section 10.5 | `make test` (top / prog_walk) |
-| Budgets per cycle and per window in every domain | never exceeded in any test | never | `make test` (independent checkers) |
+| Budgets per cycle and per window in every domain | never exceeded in any test, formal_sim / fallback_bypass included since the bypass fit bit checks the lower window | never | `make test` (independent checkers) |
 | Configuration change while transitions are pending | every pending request granted once under the new set, budgets held across the swap, both builds | as review O5 | `make test` (top / cfg_o5_commit_pending, top_reduced / cfg_o5_commit_pending) |
 | Line and branch coverage of the RTL | 99.9% of lines (1,060 of 1,061) and 98.7% of branches (294 of 298) over the 152 tests that passed in that run, after the exclusions of `dv/coverage_exclusions.list`; every cover point hit | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
 | Mutants of all seven units, 30 rows | 27 killed, 3 proved equivalent by eqy, none waived (the four rows of the register unit whose lines had moved were corrected and rerun alone) | every row killed or proved equivalent, at most two waived | `make mutants` |
 
 The worst setup path of each pipeline group at the slow corner is given
-below (`make synth`, before placement, ideal clock, no wire parasitics,
-input and output delays of 20% of the period). The run is of every unit but
-the configuration unit, before the configuration unit and the programmable
-sub-entry counts were merged.
+below (`make synth LAYOUT=1`, the reduced size of 4 domains of 12 entries
+and 19 modules with every unit, before placement, ideal clock, no wire
+parasitics, input and output delays of 20% of the period). Each module was
+mapped on its own with the area script. The report cuts the path from
+`rst_ni`, because the reset net is not buffered before placement.
 
 | Path group | Worst slack | Start and end |
 |---|---|---|
-| S1 scan to the accept registers | +253 ps | registered freeze to an accept register |
-| S2 step from accept to accept registers | +263 ps | accept register to an accept register of the same domain |
-| S2 grant, heads and request formation | +216 ps | registered freeze to a certain head |
-| Window history | +275 ps | registered freeze to a suffix extremum |
-| Aging and urgency | +744 ps | request register to the urgency register |
-| Hint bypass from `hint_i` | +996 ps | `hint_i` to an accept register |
-| Activity monitors | +1186 ps | `access_i` to a chatter flag |
+| S1 scan to the accept registers | -219.9 ps | domain configuration register to an accept register |
+| S2 step from accept to accept registers | -63.4 ps | accept register of one domain to an accept register of another |
+| S2 grant, heads and request formation | -328.4 ps | domain configuration register to a certain head |
+| Window history | +53.9 ps | domain configuration register to a suffix extremum |
+| Aging and urgency | +1093.5 ps | domain configuration register to an urgency register |
+| Hint bypass from `hint_i` | +930.0 ps | `hint_i` to an accept direction register |
+| Activity monitors | +966.0 ps | stuck tick register to a stuck flag |
+| Register unit | +836.4 ps | `paddr_i` to a shadow register |
+| Validator | +668.7 ps | `paddr_i` to the first-failure register |
+| Telemetry | -405.4 ps | domain configuration register to a denied-count register |
+| APB read data | +557.8 ps | `paddr_i` to `prdata_o` |
 
-No layout has been run, so hold and routed timing are not known.
+The worst path leaves a domain configuration register, passes the grant,
+the step pair of S2 and the window checks of a queue, and ends on the
+denied count of the telemetry. No layout has finished, so hold and routed
+timing are not known.
 
 The formal proofs at 4 domains and 6 entries are summarized below
 (`make formal` and `make formal-ci`; details in `doc/formal.rst`). The
@@ -176,12 +188,12 @@ and fallback are free inputs of every domain.
 
 | Property | Result |
 |---|---|
-| Budgets per cycle and per window, each step charged against the set S1 used | not proved: the link, order and sum-tree tasks pass, the scan-sum and engine lemmas are undecided in 20 minutes |
-| No clock or sub-clock enable rises without a grant of that step | proved, unbounded |
+| Budgets per cycle and per window, each step charged against the set S1 used | not proved: the scan lemma is proved, unbounded, on one queue in 15 tasks; the engine lemma found the missing lower window term of the bypass fit bit, which is now in the design, and its induction step was not rerun on the fixed design |
+| No clock or sub-clock enable rises without a grant of that step | undecided in 20 minutes on the design with programmable sub-entry counts; proved, unbounded, on the design before them |
 | Available never high while a sub-clock is off or the clock is settling | proved, unbounded |
 | No request or step lost or granted twice, reversals included | proved, unbounded, in three tasks |
-| Every request granted within 48 cycles, depth 60 | undecided: held to frame 50 of 61 when last run, before the progressive row and fallback were added; not rerun |
-| Review case B2 | passes at depth 61 in the identity order, first and last shared position and aging |
+| Every request granted within 48 cycles, depth 60 | undecided: held to frame 50 of 61 when last run with `abc bmc3`, before the progressive row and fallback were added; `abc pdr` reached frame 11 in 12 minutes without a result |
+| Review case B2 | passes at depth 61 in the identity order, first and last shared position and aging; with every order, the level and the aging threshold free, undecided after frame 50 |
 
 The power-virus trace (`dv/tests/cases/power_virus_access.hex`) demands and
 releases all 64 modules together, with hints in the full build. The bench
@@ -219,8 +231,8 @@ load, up to 71 mV in domain 4.
 
 Each line is a known issue of the design as it stands, with its reason.
 
-- The budget property and the 48-cycle latency property are not proved at 4
-  domains and 6 entries (`dv/formal/known_failures.list`). The latency class
+- The 48-cycle latency property is not proved at 4 domains and 6 entries
+  (`dv/formal/known_failures.list`). The latency class
   is stated for aging thresholds up to 39 (interface, Section 7.12), and
   that limit rests on reasoning only, because the task that looks past it is
   undecided too. The latency tasks have no progressive row, freeze or
@@ -239,8 +251,10 @@ Each line is a known issue of the design as it stands, with its reason.
   configuration, not to the effective weights of the top level, and tie the
   availability interface's active weights to zero, so the proofs do not
   cover the effective pair or the bypass block of its first cycle.
-- Telemetry saturation is not tested, because a 32-bit counter needs about
-  2^32 cycles and the tests do not force internal state.
+- Telemetry saturation is tested only in the unit bench of the telemetry
+  counters, built with 6-bit counters (`COUNT_WIDTH`), because a 32-bit
+  counter needs about 2^32 cycles and the tests do not force internal
+  state. The top-level tests never saturate a counter.
 - Row M08 of the mutant table is proved equivalent for a module that gates
   as one entry only. Row M31 changes only flag bits of modules outside the
   build, so it is caught by the register bench of the small build
@@ -260,21 +274,33 @@ Each line is a known issue of the design as it stands, with its reason.
   the light threshold in the package-and-die model. The model's parameters
   are illustrative, and the bench drives quiet sensors rather than the
   model's codes, so the droop loop is not exercised by this test.
-- CI does not yet run the formal proofs. The formal CI set
-  (`make formal-ci`, 24 tasks at four at a time) took 846 s against its
-  840 s budget on the shared machine, and its availability task needed an
-  induction invariant for the sequencer's new count register, which was
-  added afterwards and proves alone in 4 s. The set has not been rerun
-  whole since.
+- CI does not yet run the formal proofs. The formal CI set now holds 36
+  tasks, with the two longest request tasks and `edges` moved to the full
+  run. Its one run in this round (`make formal-ci FORMAL_JOBS=3`, on a
+  machine shared with other work, with `edges` still in it) passed the
+  other 36 tasks and stopped `edges` at the 840 s budget, so it failed.
+  `edges` was then undecided in 20 minutes alone. The set has not been
+  run with four jobs.
 - On this 8-core machine, with a synthesis run alongside,
   `make lint elab test COVERAGE=1` and `make coverage` took 1,324 s together
   and `make mutants` took 219 s at 8 jobs. The whole of `.ci/run` has not
   been run in one piece on the tree as landed, and a machine with fewer
   cores will take longer.
-- The design with the configuration unit has not been synthesized: a
-  `make synth` run was stopped after its technology mapping had run about
-  50 minutes on a loaded machine, where the design before the configuration
-  unit took 26 minutes in all. The timing figures above leave the
-  configuration unit out.
-- Timing is known only after synthesis, before placement. No layout, hold
-  analysis or gate-level simulation has been run.
+- The full size with the configuration unit has not finished `make synth`.
+  With the weights and orders in registers, one admission queue of 12
+  entries maps to about 37,000 cells, because its S1 scan builds, for every
+  entry, two 12-operand carry-save trees and four final adders. Kept
+  hierarchical, a run spent 25 minutes before mapping, mapped the 64
+  monitors in about 7 minutes and the first queue in 18 minutes with the
+  speed script, and was stopped with 15 queues left. The area script maps a
+  queue in about 5 minutes, which is why the flow now uses it, but the full
+  size has not been run with it.
+- The reduced size misses 533 MHz before placement by 405 ps, in the S1
+  scan, the S2 step, the heads and the telemetry's denied count. The area
+  script maps for area, so the speed script may do better, at about three
+  times the run time.
+- No layout has finished, so routed, hold, recovery and removal timing are
+  not known, nor whether the flow buffers `rst_ni`. `make pnr` has not been
+  run to its end, and `syn/pnr_report.py` has read only a small OpenROAD
+  timing report, not a finished layout. `make gate` runs the synthesized
+  netlist of the reduced size only, with one directed test.
