@@ -13,6 +13,11 @@ rtl/bdt_adm_aging.sv
 rtl/bdt_adm_bypass.sv
 rtl/bdt_admission.sv
 rtl/bdt_cfg_validate.sv
+rtl/bdt_regs_pkg.sv
+rtl/bdt_regs_apb.sv
+rtl/bdt_regs_settings.sv
+rtl/bdt_regs_shadow.sv
+rtl/bdt_regs_irq.sv
 rtl/bdt_regs.sv
 rtl/bdt_telemetry.sv
 rtl/bdt_droop.sv

@@ -25,6 +25,11 @@ module bdt_cfg_validate
   // Unused progressive rows are zero and not read
   input  sub_count_array_t              sub_count_i,
   /* verilator lint_on UNUSEDSIGNAL */
+  // Active set and walking pairs of the check of weights in use, not read yet
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  domain_cfg_t     [    NUM_DOMAINS-1:0] active_i,
+  input  prog_effective_t [NUM_PROGRESSIVE-1:0] effective_i,
+  /* verilator lint_on UNUSEDSIGNAL */
   output logic                          decide_o,
   output commit_result_t                result_o
 );

@@ -271,6 +271,10 @@ module bdt_top
 
   assign access_flag = chatter | stuck;
 
+  // Tied off until the availability interface drives the walking pairs
+  prog_effective_t [NUM_PROGRESSIVE-1:0] effective;
+  assign effective = '0;
+
   bdt_regs #(
     .NUM_MODULES    (NUM_MODULES),
     .NUM_DOMAINS    (NUM_DOMAINS),
@@ -300,6 +304,7 @@ module bdt_top
     .global_cfg_o     (global_cfg),
     .droop_cfg_o      (droop_cfg),
     .sub_count_o      (sub_count),
+    .effective_i      (effective),
     .s2_busy_i        (s2_busy),
     .hold_o           (hold),
     .access_flag_i    (access_flag),

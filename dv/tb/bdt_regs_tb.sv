@@ -48,6 +48,7 @@ module bdt_regs_tb
   global_cfg_t                                  global_cfg;
   droop_cfg_t                                   droop_cfg;
   sub_count_t    [NumProgressive-1:0]           sub_count;
+  prog_effective_t [NumProgressive-1:0]         effective;
   logic                                         s2_busy;
   logic                                         hold;
   logic          [  NumModules-1:0]             access_flag;
@@ -91,6 +92,7 @@ module bdt_regs_tb
     .global_cfg_o     (global_cfg),
     .droop_cfg_o      (droop_cfg),
     .sub_count_o      (sub_count),
+    .effective_i      (effective),
     .s2_busy_i        (s2_busy),
     .hold_o           (hold),
     .access_flag_i    (access_flag),
@@ -143,6 +145,8 @@ module bdt_regs_tb
   localparam addr_t AddrSensorMissing  = 'h050;
   localparam addr_t AddrSensorKind0    = 'h060;
   localparam addr_t AddrSubCount       = 'h070;
+  localparam addr_t AddrEffective0     = 'h080;
+  localparam int unsigned EffectiveWords = 8;
   localparam addr_t AddrShadow         = 'h400;
   localparam addr_t AddrModule         = 'h800;
   localparam addr_t AddrTelemetry      = 'hA00;
@@ -155,7 +159,8 @@ module bdt_regs_tb
   endfunction
 
   function automatic bit row_used(input int unsigned r);
-    return ProgressiveEn && r < NumProgressive;
+    return ProgressiveEn && r < NumProgressive && Map[r].sub_count != '0
+        && int'(Map[r].module_id) < NumModules;
   endfunction
 
   // Access type of a word, from the register map
@@ -183,7 +188,12 @@ module bdt_regs_tb
       AddrSensorKind0, AddrSensorKind0 + 4, AddrSensorKind0 + 8, AddrSensorKind0 + 12: begin
         return KindReadOnly;
       end
-      default: return KindUnmapped;
+      default: begin
+        if (word >= AddrEffective0 && word < AddrEffective0 + 4 * EffectiveWords) begin
+          return KindReadOnly;
+        end
+        return KindUnmapped;
+      end
     endcase
   endfunction
 
@@ -220,7 +230,7 @@ module bdt_regs_tb
     case (word)
       AddrIrqEnable: mask = {27'b0, DroopEn, 1'b1, PreemptEn, 2'b11};
       AddrAging: mask = 32'h0000_00FF;
-      AddrMonitor: mask = 32'h0FFF_000F;
+      AddrMonitor: mask = 32'h00FF_000F;
       AddrSensorThresh: mask = DroopEn ? 32'h00FF_FFFF : '0;
       AddrSensorRange: mask = DroopEn ? 32'h0000_FFFF : '0;
       AddrSensorRun: mask = DroopEn ? 32'h0000_FF07 : '0;
@@ -273,7 +283,7 @@ module bdt_regs_tb
       case (word)
         AddrAging: value = word_t'(ResetConfig.global_cfg.aging_threshold);
         AddrMonitor: begin
-          value = {4'b0, ResetConfig.global_cfg.stuck_limit, 12'b0,
+          value = {8'b0, ResetConfig.global_cfg.stuck_limit, 12'b0,
                    ResetConfig.global_cfg.chatter_limit};
         end
         AddrSensorThresh: value = {8'b0, droop.hysteresis, droop.heavy_threshold, droop.light_threshold};
@@ -428,7 +438,12 @@ module bdt_regs_tb
           end
         end
       end
-      default: value = '0;
+      default: begin
+        // Count and weights of a used row, as the sequencer drives them
+        for (int unsigned r = 0; r < EffectiveWords; r++) begin
+          if (word == AddrEffective0 + 4 * r && row_used(r)) value = word_t'(effective[r]);
+        end
+      end
     endcase
     return value;
   endfunction
@@ -481,7 +496,7 @@ module bdt_regs_tb
 
   function automatic addr_t random_address();
     case ($urandom_range(9, 0))
-      0, 1, 2: return addr_t'($urandom_range('h07C, 0));
+      0, 1, 2: return addr_t'($urandom_range('h0FF, 0));
       3, 4, 5: return addr_t'(AddrShadow + $urandom_range('h3FF, 0));
       6, 7:    return addr_t'(AddrModule + $urandom_range('h1FF, 0));
       default: return addr_t'(AddrTelemetry + $urandom_range('h5FF, 0));
@@ -509,7 +524,7 @@ module bdt_regs_tb
     value = store[AddrAging];
     if (global_cfg.aging_threshold !== value[7:0]) fail("aging threshold at global_cfg_o");
     value = store[AddrMonitor];
-    if (global_cfg.chatter_limit !== value[3:0] || global_cfg.stuck_limit !== value[27:16]) begin
+    if (global_cfg.chatter_limit !== value[3:0] || global_cfg.stuck_limit !== value[23:16]) begin
       fail("monitor limits at global_cfg_o");
     end
     if (DroopEn) begin
@@ -576,6 +591,11 @@ module bdt_regs_tb
     check_active("after random accesses without a commit");
   endtask
 
+  // Random count and weights at every row, unused rows included
+  function automatic void random_effective();
+    for (int unsigned r = 0; r < NumProgressive; r++) effective[r] = prog_effective_t'($urandom());
+  endfunction
+
   // Flags follow their inputs and reserved bits read zero. A write of 1
   // asserts the clear of exactly those flags in the next cycle, for one
   // cycle.
@@ -592,6 +612,8 @@ module bdt_regs_tb
       end
       for (int unsigned a = AddrAccessFlag0; a <= AddrSensorFault; a += 4) check_read(addr_t'(a));
       for (int unsigned a = AddrSensorKind0; a < AddrSensorKind0 + 16; a += 4) check_read(addr_t'(a));
+      random_effective();
+      for (int unsigned r = 0; r < EffectiveWords; r++) check_read(addr_t'(AddrEffective0 + 4 * r));
 
       address = addr_t'(AddrAccessFlag0 + 4 * $urandom_range(4, 0));
       bits    = $urandom();
@@ -746,6 +768,7 @@ module bdt_regs_tb
     access_flag    = '0;
     hint_flag      = '0;
     sensor_fault   = '0;
+    effective      = '0;
     denied_count   = '0;
     throttle_count = '0;
     ramp_up        = '0;
@@ -763,6 +786,7 @@ module bdt_regs_tb
     @(negedge clk);
     reset_for(3);
     take_active();
+    random_effective();
 
     case (test_name)
       "reset_values":  test_reset_values();

@@ -243,7 +243,7 @@ Each line is a known issue of the design as it stands, with its reason.
 - Coverage leaves out the constant functions of the package and of the
   units (tables, masks and elaboration checks that no hardware runs) and one
   unreachable case arm, each with its reason in `dv/coverage_exclusions.list`.
-  One line of `bdt_regs.sv` (the default arm of the shadow word decode) and
+  One line of `bdt_regs_pkg.sv` (the default arm of the shadow word decode) and
   one branch each of the activity monitor, preemptive path, telemetry and
   register unit are not reached.
 - The governed power-virus droop in some domains comes within a few LSB of
