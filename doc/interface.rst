@@ -1500,6 +1500,10 @@ of 1 clears a flag, a write of 0 has no effect).
      - ``SUB_COUNT``
      - RW
      - Sub-entry count of each progressive module, shadow (Section 11.2.5)
+   * - 0x080 + 4 x *r*, *r* = 0 to 7
+     - ``EFFECTIVE0`` to ``EFFECTIVE7``
+     - RO
+     - Effective count and weights of progressive row *r* (Section 11.2.6)
    * - 0x400 + 0x40 x *d* + 0x00 to 0x20
      - ``DOMAIN_SHADOW`` block of domain *d*
      - RW
@@ -1625,11 +1629,11 @@ values are those of the full build.
      - 4
      - ``chatter_limit`` (Section 6.3)
    * - ``MONITOR``
-     - [27:16]
+     - [23:16]
      - ``STUCK_LIMIT``
      - RW
-     - 4095
-     - ``stuck_limit`` (Section 6.3)
+     - 128
+     - ``stuck_limit`` in ticks of 4096 cycles, 0 disables the stuck check (Section 6.3)
 
 Every bit not listed is reserved. The reset values of ``AGING`` and
 ``MONITOR`` are those of ``RESET_CONFIG``.
@@ -1664,8 +1668,11 @@ The result codes of ``COMMIT_RESULT`` are listed below. ``DOMAIN``,
    * - 6
      - ``SUB_COUNT``
      - The sub-entry count of progressive row ``ENTRY`` is outside 1 to the row's count in ``PROGRESSIVE_MAP``; ``MODULE`` is the row's module and ``DOMAIN`` is 0
+   * - 7
+     - ``WEIGHT_IN_USE``
+     - The shadow set fails the rule of code 7 in Section 11.4 for a progressive module that is not fully off; ``DOMAIN``, ``ENTRY`` and ``MODULE`` locate the failure as that rule gives
 
-Codes 7 to 15 are not used.
+Codes 8 to 15 are not used.
 
 11.2.2 Flags and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1930,6 +1937,36 @@ of the active set at the end of the swap cycle *s* (Section 11.4). A new
 count takes effect for a module only while it is fully off: a partly
 sequenced module keeps its old count until its sequence ends (Section 10).
 
+11.2.6 Effective counts and weights
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``EFFECTIVE``\ *r* reads the count *c* and the per-domain weights at which
+the module of progressive row *r* walks (Section 10.1), as the sequencer
+holds them in the cycle of the read. The register lets software see when a
+committed count or weight has reached a module that was not fully off at
+the swap.
+
+.. list-table:: ``EFFECTIVE``\ *r* fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - [5 x *j* + 4 : 5 x *j*], *j* = 0 to 3
+     - ``WEIGHT``\ *j*
+     - entry weight in ``RESET_CONFIG``
+     - Weight charged to each step in the *j*-th of the module's domains, counted in ascending domain number (Section 2.1); 0 for *j* at or above the module's number of domains
+   * - [23:20]
+     - ``COUNT``
+     - *P*\ :sub:`r`
+     - Effective count *c*
+
+Bits [31:24] are reserved. The words of an unused row (Section 11.2.5), of a
+row at or above ``NUM_PROGRESSIVE`` and of every row in a build without the
+progressive sequencer read as zero. The addresses stay mapped for all eight
+rows.
+
 11.3 Default configuration
 --------------------------
 
@@ -1972,7 +2009,7 @@ argument, ``DefaultProgressiveMap`` unless given.
 
 Every module uses an idle threshold of 16, a residency of 8, a settle of 4
 and a deglitch of 1. The aging threshold is 16, the chatter limit 4 and the
-stuck limit 4095. ``RESET_CONFIG`` must pass the rules of Section 11.4;
+stuck limit 128 ticks. ``RESET_CONFIG`` must pass the rules of Section 11.4;
 an elaboration check fails otherwise.
 
 11.4 Commit
@@ -2125,11 +2162,11 @@ counters stay, but ``THROTTLE`` stays zero without the droop loop.
    * - ``DROOP_EN``
      - ``SENSOR_FAULT``, ``SENSOR_THRESHOLD``, ``SENSOR_RANGE``, ``SENSOR_RUN``, ``SENSOR_STUCK``, ``SENSOR_MISSING``, ``SENSOR_KIND0`` to ``SENSOR_KIND3``, bit 4 of ``IRQ_STATUS`` and ``IRQ_ENABLE``
    * - ``PROGRESSIVE_EN``
-     - ``SUB_COUNT``; no row is used, so code 6 never occurs
+     - ``SUB_COUNT``, ``EFFECTIVE0`` to ``EFFECTIVE7``; no row is used, so code 6 never occurs
 
 The addresses of removed registers stay mapped, so a read or write of them
-completes without error, except a write to a read-only ``SENSOR_KIND``
-register.
+completes without error, except a write to a read-only ``SENSOR_KIND`` or
+``EFFECTIVE`` register.
 
 11.7 Reset
 ----------

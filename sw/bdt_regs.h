@@ -29,6 +29,7 @@
 #define BDT_SENSOR_MISSING          0x050u
 #define BDT_SENSOR_KIND(i)          (0x060u + 0x4u * (i))
 #define BDT_SUB_COUNT               0x070u
+#define BDT_EFFECTIVE(r)            (0x080u + 0x4u * (r))
 
 /* Flag words: module m is bit (m % 32) of word (m / 32) */
 #define BDT_ACCESS_FLAG(m)          (BDT_ACCESS_FLAG0 + 0x4u * ((m) / 32u))
@@ -96,6 +97,7 @@
 #define BDT_COMMIT_WEIGHT_FALLBACK  4u
 #define BDT_COMMIT_NO_DOMAIN        5u
 #define BDT_COMMIT_SUB_COUNT        6u
+#define BDT_COMMIT_WEIGHT_IN_USE    7u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define BDT_IRQ_DONE                (1u << 0)
@@ -109,11 +111,12 @@
 #define BDT_AGING_THRESHOLD_SHIFT   0u
 #define BDT_AGING_THRESHOLD_MASK    0x000000FFu
 
-/* MONITOR */
+/* MONITOR: the stuck limit counts ticks of BDT_STUCK_TICK_CYCLES cycles */
 #define BDT_MONITOR_CHATTER_SHIFT   0u
 #define BDT_MONITOR_CHATTER_MASK    0x0000000Fu
 #define BDT_MONITOR_STUCK_SHIFT     16u
-#define BDT_MONITOR_STUCK_MASK      0x0FFF0000u
+#define BDT_MONITOR_STUCK_MASK      0x00FF0000u
+#define BDT_STUCK_TICK_CYCLES       4096u
 
 /* SENSOR_THRESHOLD */
 #define BDT_SENSOR_LIGHT_SHIFT      0u
@@ -181,6 +184,12 @@
 /* SUB_COUNT: progressive row r is nibble r */
 #define BDT_SUB_COUNT_SHIFT(r)      (4u * (r))
 #define BDT_SUB_COUNT_MASK(r)       (0xFu << BDT_SUB_COUNT_SHIFT(r))
+
+/* EFFECTIVE: weight in the module's j-th domain, ascending domain number */
+#define BDT_EFFECTIVE_WEIGHT_SHIFT(j) (5u * (j))
+#define BDT_EFFECTIVE_WEIGHT_MASK(j)  (0x1Fu << BDT_EFFECTIVE_WEIGHT_SHIFT(j))
+#define BDT_EFFECTIVE_COUNT_SHIFT   20u
+#define BDT_EFFECTIVE_COUNT_MASK    0x00F00000u
 
 /* RAMP_UP and RAMP_DOWN */
 #define BDT_RAMP_MASK               0x0000FFFFu
