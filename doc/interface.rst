@@ -1672,6 +1672,10 @@ of 1 clears a flag, a write of 0 has no effect).
      - ``SUB_COUNT``
      - RW
      - Sub-entry count of each progressive module, shadow (Section 11.2.5)
+   * - 0x080 + 4 x *r*, *r* = 0 to 7
+     - ``EFFECTIVE0`` to ``EFFECTIVE7``
+     - RO
+     - Effective count and weights of progressive row *r* (Section 11.2.6)
    * - 0x400 + 0x40 x *d* + 0x00 to 0x20
      - ``DOMAIN_SHADOW`` block of domain *d*
      - RW
@@ -1797,11 +1801,11 @@ values are those of the full build.
      - 4
      - ``chatter_limit`` (Section 6.3)
    * - ``MONITOR``
-     - [27:16]
+     - [23:16]
      - ``STUCK_LIMIT``
      - RW
-     - 4095
-     - ``stuck_limit`` (Section 6.3)
+     - 128
+     - ``stuck_limit`` in ticks of 4096 cycles, 0 disables the stuck check (Section 6.3)
 
 Every bit not listed is reserved. The reset values of ``AGING`` and
 ``MONITOR`` are those of ``RESET_CONFIG``.
@@ -2106,6 +2110,36 @@ count, and a new weight of a progressive entry, takes effect for a module
 only at the end of a cycle in which it is at rest. A module that is not at
 rest keeps its effective pair until its walk ends (Section 10.1).
 
+11.2.6 Effective counts and weights
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``EFFECTIVE``\ *r* reads the count *c* and the per-domain weights at which
+the module of progressive row *r* walks (Section 10.1), as the sequencer
+holds them in the cycle of the read. The register lets software see when a
+committed count or weight has reached a module that was not fully off at
+the swap.
+
+.. list-table:: ``EFFECTIVE``\ *r* fields
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - [5 x *j* + 4 : 5 x *j*], *j* = 0 to 3
+     - ``WEIGHT``\ *j*
+     - entry weight in ``RESET_CONFIG``
+     - Weight charged to each step in the *j*-th of the module's domains, counted in ascending domain number (Section 2.1); 0 for *j* at or above the module's number of domains
+   * - [23:20]
+     - ``COUNT``
+     - *P*\ :sub:`r`
+     - Effective count *c*
+
+Bits [31:24] are reserved. The words of an unused row (Section 11.2.5), of a
+row at or above ``NUM_PROGRESSIVE`` and of every row in a build without the
+progressive sequencer read as zero. The addresses stay mapped for all eight
+rows.
+
 11.3 Default configuration
 --------------------------
 
@@ -2322,11 +2356,11 @@ counters stay, but ``THROTTLE`` stays zero without the droop loop.
    * - ``DROOP_EN``
      - ``SENSOR_FAULT``, ``SENSOR_THRESHOLD``, ``SENSOR_RANGE``, ``SENSOR_RUN``, ``SENSOR_STUCK``, ``SENSOR_MISSING``, ``SENSOR_KIND0`` to ``SENSOR_KIND3``, bit 4 of ``IRQ_STATUS`` and ``IRQ_ENABLE``
    * - ``PROGRESSIVE_EN``
-     - ``SUB_COUNT`` and the effective pair registers; no row is used, so codes 6 and 7 never occur
+     - ``SUB_COUNT``, ``EFFECTIVE0`` to ``EFFECTIVE7``; no row is used, so codes 6 and 7 never occur
 
 The addresses of removed registers stay mapped, so a read or write of them
-completes without error, except a write to a read-only ``SENSOR_KIND``
-register.
+completes without error, except a write to a read-only ``SENSOR_KIND`` or
+``EFFECTIVE`` register.
 
 11.7 Reset
 ----------
