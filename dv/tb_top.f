@@ -7,5 +7,6 @@ dv/model/bdt_reg_model_pkg.sv
 dv/tb/bdt_tb_setup_pkg.sv
 dv/tb/bdt_tb_core_pkg.sv
 dv/tb/bdt_tb_check_pkg.sv
+dv/tb/bdt_tb_current_pkg.sv
 +incdir+dv/tb
 dv/tb/bdt_tb_top.sv

@@ -64,6 +64,10 @@ package bdt_tb_check_pkg;
     int unsigned prog_count    [MaxModules];
     int unsigned prog_effective[MaxModules];
     int unsigned prog_input    [MaxProgressive];
+    // Effective weight of each sequenced module by domain, loaded with its
+    // count from the active set, which changes at the swap
+    int          prog_weight   [MaxModules][MaxDomains];
+    domain_cfg_array_t active_domains;
 
     // Port history since the last reset release
     longint      cycle;
@@ -225,6 +229,7 @@ package bdt_tb_check_pkg;
     // bound, so the cycles from the request to the swap count as disturbed.
     function void commit_domains(input domain_cfg_array_t domains, input longint request,
                                  input longint swap);
+      active_domains  = domains;
       pending_valid   = 1'b1;
       pending_from    = swap + 3;
       pending_domains = domains;
@@ -239,6 +244,19 @@ package bdt_tb_check_pkg;
         module_id = int'(progressive_map[p].module_id);
         if (module_id >= num_modules || prog_row[module_id] != int'(p)) continue;
         prog_input[p] = int'(counts[p]);
+      end
+    endfunction
+
+    // Effective weights of a module from the active set, enabled or not
+    function void load_weights(input int unsigned m);
+      for (int unsigned d = 0; d < MaxDomains; d++) begin
+        prog_weight[m][d] = 0;
+        if (d >= num_domains) continue;
+        for (int unsigned e = 0; e < num_entries; e++) begin
+          if (floorplan[d][e].valid && int'(floorplan[d][e].module_id) == int'(m)) begin
+            prog_weight[m][d] = int'(active_domains[d].entry[e].weight);
+          end
+        end
       end
     endfunction
 
@@ -258,6 +276,17 @@ package bdt_tb_check_pkg;
       if (row < MaxProgressive) prog_input[row] = count;
     endfunction
 
+    // Budgets of a step that reaches clk_en_o in the cycle last observed: S1
+    // accepted it two cycles before under the set in force then, and used the
+    // fallback set when the domain was faulty in the cycle before that.
+    function budget_set_t budget_in_force(input int unsigned d);
+      return faulty_history[d][3] ? cfg.domain[d].fallback : cfg.domain[d].normal;
+    endfunction
+
+    function bit fallback_in_force(input int unsigned d);
+      return faulty_history[d][3];
+    endfunction
+
     function int unsigned settle_of(input int unsigned m);
       int unsigned settle;
       settle = int'(cfg.module_cfg[m].settle);
@@ -269,8 +298,9 @@ package bdt_tb_check_pkg;
     // ========================================================================
 
     function void restart();
-      cfg           = reset_cfg;
-      pending_valid = 1'b0;
+      cfg            = reset_cfg;
+      active_domains = reset_cfg.domain;
+      pending_valid  = 1'b0;
       set_members();
       for (int unsigned m = 0; m < MaxModules; m++) begin
         clk_last[m]      = 1'b0;
@@ -312,6 +342,7 @@ package bdt_tb_check_pkg;
       end
       for (int unsigned m = 0; m < MaxModules; m++) begin
         prog_effective[m] = (prog_row[m] >= 0) ? prog_input[prog_row[m]] : prog_count[m];
+        load_weights(m);
       end
       records.delete();
       withdrawals.delete();
@@ -484,12 +515,8 @@ package bdt_tb_check_pkg;
         if (step[d] < worst_step_down[d]) worst_step_down[d] = step[d];
         if (!touched[d]) continue;
 
-        if (faulty_history[d][3]) begin
-          budget = cfg.domain[d].fallback;
-          fallback_steps[d]++;
-        end else begin
-          budget = cfg.domain[d].normal;
-        end
+        budget = budget_in_force(d);
+        if (faulty_history[d][3]) fallback_steps[d]++;
         if (frozen_history[d][2] || frozen_history[d][3]) begin
           fail($sformatf("domain %0d changed a clock while frozen (throttle_o two and three cycles before: %0d and %0d)",
                          d, throttle_history[d][2], throttle_history[d][3]));
@@ -822,7 +849,8 @@ package bdt_tb_check_pkg;
       end
       if (up || down) begin
         for (int unsigned k = 0; k < member_count[m]; k++) begin
-          step[member_domain[m][k]] += up ? member_weight[m][k] : -member_weight[m][k];
+          step[member_domain[m][k]] += up ? prog_weight[m][member_domain[m][k]]
+                                          : -prog_weight[m][member_domain[m][k]];
         end
       end
 
@@ -878,14 +906,16 @@ package bdt_tb_check_pkg;
       if (limit != 0 && stuck_count[m] >= limit) flagged[m] = 1'b1;
       access_last[m] = access;
 
-      // Count of the next cycle. An OFF module without a registered request is
-      // not in flight either, because an ON in flight keeps its wake latch.
-      if (state == GateOff && !on_req) begin
+      // Effective pair of the next cycle, loaded at rest. An OFF module without
+      // a registered request is not in flight either, because an ON in flight
+      // keeps its wake latch.
+      if (state == GateOff && !on_req && !hinted) begin
         if (prog_input[prog_row[m]] < 1 || prog_input[prog_row[m]] > wired) begin
           fail($sformatf("count %0d of module %0d outside 1 to %0d", prog_input[prog_row[m]], m,
                          wired));
         end else begin
           prog_effective[m] = prog_input[prog_row[m]];
+          load_weights(m);
         end
       end
 

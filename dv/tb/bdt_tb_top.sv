@@ -9,6 +9,7 @@ module bdt_tb_top
   import bdt_tb_setup_pkg::*;
   import bdt_tb_core_pkg::*;
   import bdt_tb_check_pkg::*;
+  import bdt_tb_current_pkg::*;
 #(
   parameter bit          PREEMPT_EN     = 1'b1,
   parameter bit          PROGRESSIVE_EN = 1'b1,
@@ -108,6 +109,7 @@ module bdt_tb_top
   bdt_model      model;
   bdt_reg_model  regs;
   bdt_tb_checker monitor;
+  bdt_tb_current real_current;
   bdt_tb_core    cores [NumModules];
 
   string       test_name;
@@ -322,6 +324,31 @@ module bdt_tb_top
     return value;
   endfunction
 
+  // Random entry words keep a weight that covers the real current of every
+  // step at the shadow count, so that a commit never makes the current model
+  // untrue.
+  function automatic logic [31:0] truthful_shadow_word(input int unsigned d,
+                                                       input int unsigned offset,
+                                                       input logic [31:0] value);
+    int unsigned entry;
+    int unsigned module_id;
+    int unsigned count;
+    int unsigned floor;
+    if (offset < ShadowEntry0 || offset >= ShadowBudget || d >= NumDomains) return value;
+    for (int unsigned k = 0; k < 4; k++) begin
+      entry = 4 * ((offset - ShadowEntry0) / 4) + k;
+      if (!regs.entry_holds_module(d, entry)) continue;
+      module_id = int'(Floorplan[d][entry].module_id);
+      count     = 0;
+      if (real_current.row_of[module_id] >= 0) begin
+        count = int'(regs.shadow_sub[real_current.row_of[module_id]]);
+      end
+      floor = real_current.weight_floor(module_id, d, count);
+      if (int'(value[8*k+:5]) < floor) value[8*k+:5] = 5'(floor);
+    end
+    return value;
+  endfunction
+
   function automatic void random_apb_transfer();
     int unsigned pick;
     int unsigned offset;
@@ -350,6 +377,10 @@ module bdt_tb_top
       paddr_i = ApbAddrWidth'(RegTelemBase + 4 * $urandom_range(4 * NumDomains - 1, 0));
     end
     if (pwrite_i && acts_directly(paddr_i)) pstrb_i = '0;
+    if (pwrite_i && regs.decode(paddr_i).kind == ClassShadow) begin
+      pwdata_i = truthful_shadow_word(regs.decode(paddr_i).index, regs.decode(paddr_i).offset,
+                                      pwdata_i);
+    end
   endfunction
 
   function automatic void drive_apb();
@@ -449,6 +480,7 @@ module bdt_tb_top
       regs.reset();
       model.reset();
       monitor.restart();
+      real_current.restart();
     end else begin
       regs.before_step();
       monitor.cfg.module_cfg = model.active_cfg.module_cfg;
@@ -458,6 +490,7 @@ module bdt_tb_top
       monitor.hint_clear     = model.hint_clear;
       monitor.fault_clear    = model.fault_clear;
       monitor.observe(cycle, access, hint, clk_en, available, sub, throttle);
+      real_current.observe(cycle, clk_en, sub);
       monitor.observe_sensors(code, valid, parity);
       model.sense(code, valid, parity);
       if (trace && cycle >= trace_from) begin
@@ -487,6 +520,7 @@ module bdt_tb_top
       end
     end
     if (monitor.errors != 0) fail(monitor.first_error);
+    if (real_current.errors != 0) fail(real_current.first_error);
     if (model.errors != 0) fail($sformatf("model: %s", model.first_error));
   endfunction
 
@@ -640,6 +674,7 @@ module bdt_tb_top
 
   function automatic void report_figures();
     monitor.report("  ");
+    real_current.report("  ");
     figure("worst_wake_latency", monitor.worst_wake_latency, "cycles from demand to clk_en_o");
     figure("worst_wake_module", monitor.worst_wake_module, "");
     figure("worst_request_to_grant", monitor.worst_grant_latency, "cycles");
@@ -669,6 +704,15 @@ module bdt_tb_top
       figure("worst_step_down", worst_down, "");
       figure("worst_window_up", worst_window_up, "");
       figure("worst_window_down", worst_window_down, "");
+      worst_up   = 0;
+      worst_down = 0;
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        if (real_current.worst_up[d] > worst_up) worst_up = real_current.worst_up[d];
+        if (real_current.worst_down[d] < worst_down) worst_down = real_current.worst_down[d];
+      end
+      figure("worst_real_step_up", worst_up, "");
+      figure("worst_real_step_down", worst_down, "");
+      figure("real_steps_checked", real_current.steps_checked, "");
     end
   endfunction
 
@@ -743,6 +787,11 @@ module bdt_tb_top
                   ResetConfig, PREEMPT_EN, PROGRESSIVE_EN);
     regs    = new(NumModules, NumDomains, NumEntries, NumProgressive, Floorplan, ProgressiveMap,
                   ResetConfig, PREEMPT_EN, PROGRESSIVE_EN, DROOP_EN, model);
+    real_current = new(NumModules, NumDomains, NumEntries, NumProgressive, Floorplan,
+                       ProgressiveMap, ResetConfig, monitor);
+    // With +current_check_selftest every current is raised eightfold, so the
+    // real-current check must fail; it shows that the check is live.
+    if ($test$plusargs("current_check_selftest")) real_current.scale(8);
     model.reset();
     monitor.droop_en = DROOP_EN;
     model.set_droop(DROOP_EN);
@@ -762,6 +811,7 @@ module bdt_tb_top
   function automatic void finish_test();
     $display("  %0d cycles, %0d APB access phases checked, commits swapped %0d, rejected %0d",
              cycle, apb_checked, regs.commits_done, regs.commits_rejected);
+    $display("  real current checked in %0d domain steps", real_current.steps_checked);
     if (mismatch_continue) $display("  differences from the model: %0d, of them on throttle_o: %0d",
                                     mismatches, throttle_mismatches);
     if (mismatches != 0) fail($sformatf("%0d differences from the model, the first: %s", mismatches,
