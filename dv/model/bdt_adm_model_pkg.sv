@@ -30,6 +30,9 @@ package bdt_adm_model_pkg;
     local int                entry_of        [MaxModules][MaxDomains];
 
     local domain_cfg_array_t cfg;
+    // Effective weights that replace the active weight of an entry
+    local bit                effective_q     [MaxDomains][MaxEntries];
+    local int                effective_weight[MaxDomains][MaxEntries];
     local age_t              aging_threshold;
 
     // ========================================================================
@@ -131,7 +134,19 @@ package bdt_adm_model_pkg;
     endfunction
 
     local function int weight_at(int d, int e);
+      if (effective_q[d][e]) return effective_weight[d][e];
       return int'(cfg[d].entry[e].weight);
+    endfunction
+
+    function void clear_effective();
+      for (int d = 0; d < MaxDomains; d++) begin
+        for (int e = 0; e < MaxEntries; e++) effective_q[d][e] = 1'b0;
+      end
+    endfunction
+
+    function void set_effective(int unsigned d, int unsigned e, int unsigned weight);
+      effective_q[d][e]      = 1'b1;
+      effective_weight[d][e] = int'(weight);
     endfunction
 
     local function bit enabled_in(int m, int d);

@@ -35,6 +35,10 @@ package bdt_model_pkg;
     // Sequencer of each module that steps per sub-entry, null for the others
     bdt_prog_model    sequencer    [MaxModules];
     int               sequencer_row[MaxModules];
+    // Domain and entry of each slot of a module, in ascending domain order
+    int unsigned      slot_count   [MaxModules];
+    int unsigned      slot_domain  [MaxModules][MaxModuleDomains];
+    int unsigned      slot_entry   [MaxModules][MaxModuleDomains];
 
     // Gating state, wake latches and request register
     gate_state_e               state        [MaxModules];
@@ -103,6 +107,17 @@ package bdt_model_pkg;
       for (int unsigned m = 0; m < MaxModules; m++) begin
         sequencer[m]     = null;
         sequencer_row[m] = -1;
+        slot_count[m]    = 0;
+      end
+      for (int unsigned d = 0; d < num_domains; d++) begin
+        for (int unsigned e = 0; e < num_entries; e++) begin
+          if (!floorplan[d][e].valid) continue;
+          module_id = int'(floorplan[d][e].module_id);
+          if (slot_count[module_id] >= MaxModuleDomains) continue;
+          slot_domain[module_id][slot_count[module_id]] = d;
+          slot_entry[module_id][slot_count[module_id]]  = e;
+          slot_count[module_id]++;
+        end
       end
       for (int unsigned p = 0; p < num_progressive; p++) begin
         module_id = int'(progressive_map[p].module_id);
@@ -155,10 +170,60 @@ package bdt_model_pkg;
       sensor_valid  = '0;
       sensor_parity = '0;
       for (int unsigned m = 0; m < MaxModules; m++) begin
-        if (sequencer[m] != null) sequencer[m].reset();
+        if (sequencer[m] == null) continue;
+        sequencer[m].reset();
+        for (int unsigned k = 0; k < MaxModuleDomains; k++) begin
+          sequencer[m].weight[k] = slot_weight(m, k);
+        end
       end
       adm.reset();
       adm.set_config(active_cfg.domain, active_cfg.global_cfg.aging_threshold);
+      charge_effective();
+    endfunction
+
+    // ========================================================================
+    // Effective pairs
+    // ========================================================================
+
+    // Weight of a module's entry in its slot-th domain in the active set,
+    // enabled or not; 0 above its number of domains
+    function int unsigned slot_weight(input int unsigned m, input int unsigned slot);
+      if (slot >= slot_count[m]) return 0;
+      return int'(active_cfg.domain[slot_domain[m][slot]].entry[slot_entry[m][slot]].weight);
+    endfunction
+
+    // The admission engine charges the entries of sequenced modules their
+    // effective weights.
+    function void charge_effective();
+      adm.clear_effective();
+      for (int unsigned m = 0; m < num_modules; m++) begin
+        if (sequencer[m] == null) continue;
+        for (int unsigned k = 0; k < slot_count[m]; k++) begin
+          adm.set_effective(slot_domain[m][k], slot_entry[m][k], sequencer[m].weight[k]);
+        end
+      end
+    endfunction
+
+    // Effective pair of a row as the register unit reports it
+    function prog_effective_t effective_of(input int unsigned row);
+      prog_effective_t pair;
+      int unsigned     module_id;
+      pair = '0;
+      if (!progressive_en || row >= num_progressive) return pair;
+      module_id = int'(progressive_map[row].module_id);
+      if (progressive_map[row].sub_count == '0 || module_id >= num_modules) return pair;
+      if (sequencer[module_id] != null) begin
+        pair.count = sub_count_t'(sequencer[module_id].sub_count);
+        for (int unsigned k = 0; k < MaxModuleDomains; k++) begin
+          pair.weight[k] = weight_t'(sequencer[module_id].weight[k]);
+        end
+      end else begin
+        pair.count = sub_count_t'(1);
+        for (int unsigned k = 0; k < MaxModuleDomains; k++) begin
+          pair.weight[k] = weight_t'(slot_weight(module_id, k));
+        end
+      end
+      return pair;
     endfunction
 
     // ========================================================================
@@ -270,6 +335,7 @@ package bdt_model_pkg;
       bit                        next_latch  [MaxModules];
       request_t [MaxModules-1:0] next_req;
       logic [MaxModules-1:0]     module_off;
+      logic [MaxModules-1:0]     bypass_hint;
       logic [MaxDomains-1:0]     freeze;
       logic [MaxDomains-1:0]     fallback;
       bit                        wake;
@@ -279,6 +345,7 @@ package bdt_model_pkg;
       int unsigned               limit;
 
       // S2 of this cycle
+      charge_effective();
       adm.get_s2(grant, grant_on, in_flight, step_sum);
 
       // Gating state, wake latch and next request
@@ -301,6 +368,10 @@ package bdt_model_pkg;
 
         if (sequencer[m] != null) begin
           sequencer[m].count_input = int'(active_cfg.sub_count[sequencer_row[m]]);
+          sequencer[m].hint_input  = hint_q[m];
+          for (int unsigned k = 0; k < MaxModuleDomains; k++) begin
+            sequencer[m].weight_input[k] = slot_weight(m, k);
+          end
           next_req[m] = sequencer[m].evaluate(cycle, grant[m], grant_on[m], in_flight[m], req[m],
                                               wake, idle[m],
                                               int'(active_cfg.module_cfg[m].settle));
@@ -374,7 +445,13 @@ package bdt_model_pkg;
         freeze[d]   = freeze_of(d);
         fallback[d] = fallback_of(d);
       end
-      adm.clock(req, module_off, hint_q, freeze, fallback, hold);
+      // A module whose effective weights changed at the end of the last cycle
+      // has fit bits of the old weights, so its hint acts only as a wake.
+      bypass_hint = hint_q;
+      for (int unsigned m = 0; m < num_modules; m++) begin
+        if (sequencer[m] != null && sequencer[m].weight_changed) bypass_hint[m] = 1'b0;
+      end
+      adm.clock(req, module_off, bypass_hint, freeze, fallback, hold);
 
       // Droop loops
       if (droop_en) begin

@@ -10,34 +10,42 @@ package bdt_prog_model_pkg;
   // Progressive module
   // ==========================================================================
 
-  // Gating state, sequence position, effective count, settle count and wake latch
+  // Gating state, sequence position, effective pair, settle count and wake latch
   // of one module that steps per sub-entry. The wired count is the number of
   // sub-clocks of its row; the effective count is the number of steps of a walk,
   // and its last step switches every upper sub-clock. A count of 1 reduces to a
-  // module that gates whole.
+  // module that gates whole. The effective weights, one per domain slot, are
+  // loaded with the count and charged to every step.
   class bdt_prog_model;
 
     int unsigned module_id;
     int unsigned wired_count;
 
-    // Count input of the current cycle, from the active configuration
+    // Count, weights and qualified hint of the current cycle; the count and
+    // weights come from the active configuration
     int unsigned count_input;
+    int unsigned weight_input [MaxModuleDomains];
+    bit          hint_input;
 
     // Registered state
     gate_state_e state;
     int unsigned position;
     int unsigned sub_count;
+    int unsigned weight [MaxModuleDomains];
     int unsigned settle_count;
     bit          wake_latch;
+    // The weights changed at the end of the last cycle
+    bit          weight_changed;
 
     // Next state of the last evaluated cycle
     gate_state_e next_state;
     int unsigned next_position;
     int unsigned next_count;
+    int unsigned next_weight [MaxModuleDomains];
     int unsigned next_settle;
     bit          next_latch;
     request_t    next_req;
-    bit          fully_off;
+    bit          at_rest;
 
     // Steps seen since reset, for tests
     int unsigned on_steps;
@@ -53,17 +61,25 @@ package bdt_prog_model_pkg;
       this.module_id   = module_id;
       this.wired_count = wired_count;
       count_input      = wired_count;
+      hint_input       = 1'b0;
+      for (int unsigned k = 0; k < MaxModuleDomains; k++) weight_input[k] = 0;
       errors           = 0;
       first_error    = "";
       reset();
     endfunction
 
+    // The weights after reset are those of the reset set, given by the caller.
     function void reset();
       state          = GateOff;
       position       = 0;
       sub_count      = wired_count;
       next_count     = wired_count;
-      fully_off      = 1'b1;
+      weight_changed = 1'b0;
+      for (int unsigned k = 0; k < MaxModuleDomains; k++) begin
+        weight[k]      = 0;
+        next_weight[k] = 0;
+      end
+      at_rest        = 1'b1;
       count_loads    = 0;
       settle_count   = 0;
       wake_latch     = 1'b0;
@@ -135,18 +151,21 @@ package bdt_prog_model_pkg;
       next_state    = state;
       next_position = position;
       next_count    = sub_count;
+      next_weight   = weight;
       next_settle   = settle_count;
       next_latch    = wake_latch;
 
-      // Effective count, loaded only while the module is fully off
+      // Effective pair, loaded only at rest: no cycle that S1 or the bypass
+      // could accept the module in
       if (count_input < 1 || count_input > wired_count) begin
         note_error($sformatf("cycle %0d: count input %0d of module %0d outside 1 to %0d", cycle,
                              count_input, module_id, wired_count));
       end
-      fully_off = (state == GateOff) && !req.valid && !in_flight;
-      if (fully_off && count_input >= 1 && count_input <= wired_count) begin
+      at_rest = (state == GateOff) && !req.valid && !in_flight && !hint_input;
+      if (at_rest && count_input >= 1 && count_input <= wired_count) begin
         if (count_input != sub_count) count_loads++;
-        next_count = count_input;
+        next_count  = count_input;
+        next_weight = weight_input;
       end
 
       // Grants that the admission engine may give
@@ -232,6 +251,11 @@ package bdt_prog_model_pkg;
       state        = next_state;
       position     = next_position;
       sub_count    = next_count;
+      weight_changed = 1'b0;
+      for (int unsigned k = 0; k < MaxModuleDomains; k++) begin
+        if (next_weight[k] != weight[k]) weight_changed = 1'b1;
+        weight[k] = next_weight[k];
+      end
       settle_count = next_settle;
       wake_latch   = next_latch;
     endfunction

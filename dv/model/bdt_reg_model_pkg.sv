@@ -134,6 +134,10 @@ package bdt_reg_model_pkg;
     commit_result_t verdict;
     domain_cfg_array_t validated;
     sub_count_array_t  validated_sub;
+    // Effective weight of each progressive entry, read in its domain's first
+    // check stage
+    bit                effective_read  [MaxDomains][MaxEntries];
+    int unsigned       effective_sample[MaxDomains][MaxEntries];
 
     // Interrupt
     logic [IrqBits-1:0] irq_status;
@@ -279,6 +283,7 @@ package bdt_reg_model_pkg;
       access_clear_next = '0;
       hint_clear_next   = '0;
       fault_clear_next  = '0;
+      clear_effective_samples();
       access_valid      = 1'b0;
       swap_now          = 1'b0;
       commit_started    = 1'b0;
@@ -582,7 +587,45 @@ package bdt_reg_model_pkg;
     // Before the block model's clock edge
     // ========================================================================
 
+    function void clear_effective_samples();
+      for (int unsigned d = 0; d < MaxDomains; d++) begin
+        for (int unsigned e = 0; e < MaxEntries; e++) begin
+          effective_read[d][e]   = 1'b0;
+          effective_sample[d][e] = 0;
+        end
+      end
+    endfunction
+
+    // Progressive row of a module whose entries code 7 checks, or -1
+    function int progressive_row_of(input int unsigned m);
+      for (int unsigned r = 0; r < MaxProgressive; r++) begin
+        if (row_used(r) && int'(progressive_map[r].module_id) == int'(m)) return r;
+      end
+      return -1;
+    endfunction
+
+    // Effective weights of domain d as its first check stage reads them. A row
+    // without a sequencer walks at the weights of the active set.
+    function void sample_effective(input int unsigned d);
+      int unsigned m;
+      prog_effective_t pair;
+      for (int unsigned e = 0; e < MaxEntries; e++) begin
+        effective_read[d][e] = 1'b0;
+        if (!entry_holds_module(d, e)) continue;
+        m = int'(floorplan[d][e].module_id);
+        if (progressive_row_of(m) < 0) continue;
+        pair = model.effective_of(progressive_row_of(m));
+        for (int unsigned k = 0; k < model.slot_count[m]; k++) begin
+          if (model.slot_domain[m][k] == d) begin
+            effective_read[d][e]   = 1'b1;
+            effective_sample[d][e] = int'(pair.weight[k]);
+          end
+        end
+      end
+    endfunction
+
     function void before_step();
+      if (busy && !hold && check_count < num_domains) sample_effective(check_count);
       swap_now = hold && !model.adm.s2_busy();
       model.hold         = hold;
       model.access_clear = access_clear_next;
@@ -634,6 +677,21 @@ package bdt_reg_model_pkg;
                 w > int'(budget.window_down)) begin
               return '{module_id: '0, entry: entry_id_t'(e), domain: domain_id_t'(d),
                        code: (pass == 0) ? CommitWeightNormal : CommitWeightFallback};
+            end
+          end
+        end
+        // Code 7: weights a progressive module can still walk at
+        for (e = 0; e < num_entries; e++) begin
+          if (!entry_holds_module(d, e) || !cfg[d].entry[e].enable || !effective_read[d][e]) begin
+            continue;
+          end
+          for (int unsigned pass = 0; pass < 4; pass++) begin
+            budget = (pass % 2 == 0) ? cfg[d].normal : cfg[d].fallback;
+            w = (pass < 2) ? effective_sample[d][e] : int'(model.active_cfg.domain[d].entry[e].weight);
+            if (w > int'(budget.up) || w > int'(budget.down) || w > int'(budget.window_up) ||
+                w > int'(budget.window_down)) begin
+              return '{module_id: floorplan[d][e].module_id, entry: entry_id_t'(e),
+                       domain: domain_id_t'(d), code: CommitWeightInUse};
             end
           end
         end
