@@ -720,6 +720,7 @@ module bdt_tb_top
   `include "bdt_tb_droop_tests.svh"
   `include "bdt_tb_prog_tests.svh"
   `include "bdt_tb_cfg_tests.svh"
+  `include "bdt_tb_pair_tests.svh"
 
   // ==========================================================================
   // Main
@@ -878,6 +879,10 @@ module bdt_tb_top
   `BDT_TEST("apb_reset", test_apb_reset)
   `BDT_TEST("cfg_reject_sub_count", test_cfg_reject_sub_count)
   `BDT_TEST("cfg_sub_count_commit", test_cfg_sub_count_commit)
+  `BDT_TEST("r2_commit_during_walk", test_r2_commit_during_walk)
+  `BDT_TEST("r2_registered_request", test_r2_registered_request)
+  `BDT_TEST("r2_reject_weight_in_use", test_r2_reject_weight_in_use)
+  `BDT_TEST("r2_reversal_across_commit", test_r2_reversal_across_commit)
 
   `undef BDT_TEST
 

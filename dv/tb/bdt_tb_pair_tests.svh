@@ -1,0 +1,476 @@
+// ============================================================================
+// bdt_tb_pair_tests.svh : effective progressive pair tests
+// ============================================================================
+
+// Included inside module bdt_tb_top, after the register tests.
+
+// ============================================================================
+// Bank, neighbour and weights
+// ============================================================================
+
+// L2 bank 61 (row 1, domains 2, 3, 14 and 15) with default budgets in its
+// domains. It is set to take a one-cycle demand and to park four cycles after
+// its demand ends. The crypto unit is the only certain module of domain 3 and
+// is set to park as fast, so its OFF step lands in the same windows as the
+// bank's.
+localparam int unsigned PairRow       = 1;
+localparam int unsigned PairDomain    = 3;
+localparam int unsigned PairNeighbour = ModCrypto;
+localparam int unsigned PairTightBudget = 12;
+localparam int unsigned PairLowBudget   = 8;
+
+// A count of 2 leaves a last step of five sub-entries of 2 each, covered by a
+// weight of 10. Without the sequencer the bank gates whole and draws 12.
+function automatic int unsigned pair_high();
+  return PROGRESSIVE_EN ? 10 : 14;
+endfunction
+
+function automatic int unsigned pair_low();
+  return PROGRESSIVE_EN ? 2 : 12;
+endfunction
+
+function automatic int unsigned pair_steps(input int unsigned count);
+  return PROGRESSIVE_EN ? count : 1;
+endfunction
+
+function automatic int unsigned pair_bank();
+  return prog_module(PairRow);
+endfunction
+
+// ============================================================================
+// Shadow writes and commits
+// ============================================================================
+
+function automatic budget_set_t pair_budgets(input int unsigned per_cycle,
+                                             input int unsigned window);
+  return '{up:          budget_t'(per_cycle),
+           down:        budget_t'(per_cycle),
+           window_up:   window_budget_t'(window),
+           window_down: window_budget_t'(window)};
+endfunction
+
+// Shadow set with the bank at one weight in each of its domains and the
+// budgets of domain 3 given; every other field keeps the reset set.
+function automatic domain_cfg_array_t pair_set(input int unsigned weight,
+                                               input budget_set_t normal,
+                                               input budget_set_t fallback);
+  domain_cfg_array_t cfg;
+  cfg = reset_domains();
+  for (int unsigned d = 0; d < NumDomains; d++) begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == pair_bank()) begin
+        cfg[d].entry[e].weight = weight_t'(weight);
+      end
+    end
+  end
+  cfg[PairDomain].normal   = normal;
+  cfg[PairDomain].fallback = fallback;
+  return cfg;
+endfunction
+
+task automatic pair_write(input domain_cfg_array_t cfg, input int unsigned count);
+  sub_count_array_t counts;
+  counts          = ResetConfig.sub_count;
+  counts[PairRow] = sub_count_t'(count);
+  apb_write_word(RegSubCount, count_word(counts));
+  for (int unsigned d = 0; d < NumDomains; d++) begin
+    for (int unsigned word = 0; word < ShadowWords; word++) begin
+      if (domain_word(cfg, d, shadow_offset(word)) !== regs.shadow_word(regs.shadow, d,
+                                                                         shadow_offset(word))) begin
+        apb_write_word(shadow_address(d, shadow_offset(word)),
+                       domain_word(cfg, d, shadow_offset(word)));
+      end
+    end
+  end
+endtask
+
+// Commit with the result expected; returns the swap cycle, or the decision
+// cycle of a rejection.
+task automatic pair_commit(input logic [31:0] expected, input string what, output longint when);
+  longint request;
+  longint decision;
+  longint swap;
+  bit     accepted;
+  commit_and_follow(request, decision, swap, accepted);
+  when = accepted ? swap : decision;
+  expect_read(RegCommitResult, expected, what);
+  $display("  %s: commit requested %0d, %s %0d", what, request,
+           accepted ? "swapped" : "rejected", when);
+endtask
+
+function automatic logic [31:0] pair_done();
+  return result_word(1, 0, 0, 0);
+endfunction
+
+task automatic pair_commit_set(input domain_cfg_array_t cfg, input int unsigned count,
+                               input string what);
+  longint when;
+  pair_write(cfg, count);
+  pair_commit(pair_done(), what, when);
+endtask
+
+// ============================================================================
+// Walks and charges
+// ============================================================================
+
+task automatic pair_clear_telemetry();
+  logic [31:0] value;
+  bit          error;
+  apb_access(1'b1, RegCtrl, 32'h2, 4'h1, value, error);
+  if (error) fail("telemetry clear ended with pslverr_o");
+endtask
+
+// Largest ON or OFF step charged to a domain since the last clear, as
+// RAMP_UP or RAMP_DOWN reports it
+task automatic pair_expect_ramp(input int unsigned d, input bit up, input int unsigned expected,
+                                input string what);
+  logic [31:0] value;
+  apb_read_word(RegTelemBase + RegTelemStride * d + (up ? 8 : 12), value);
+  $display("  %s: %s of domain %0d reads %0d, expected %0d", what, up ? "RAMP_UP" : "RAMP_DOWN",
+           d, value, expected);
+  if (value !== 32'(expected)) begin
+    fail($sformatf("%s: %s of domain %0d reads %0d, the steps are charged %0d", what,
+                   up ? "RAMP_UP" : "RAMP_DOWN", d, value, expected));
+  end
+endtask
+
+// Every domain of the bank saw the same largest step
+task automatic pair_expect_ramps(input bit up, input int unsigned expected, input string what);
+  for (int unsigned d = 0; d < NumDomains; d++) begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == pair_bank()) begin
+        pair_expect_ramp(d, up, expected, what);
+      end
+    end
+  end
+endtask
+
+// Steps of the bank's row until it is available, or until it and the
+// neighbour are off
+task automatic pair_walk(input bit wake, input bit with_neighbour, output int unsigned steps);
+  int unsigned last;
+  longint      start;
+  int unsigned m;
+  m     = pair_bank();
+  steps = 0;
+  last  = sub_clocks_on(PairRow);
+  set_access(m, wake);
+  if (with_neighbour) set_access(PairNeighbour, wake);
+  start = cycle;
+  forever begin
+    tick();
+    if (sub_clocks_on(PairRow) != last) steps++;
+    last = sub_clocks_on(PairRow);
+    if (wake && available_o[m] && (!with_neighbour || available_o[PairNeighbour])) break;
+    if (!wake && !clk_en_o[m] && (!with_neighbour || !clk_en_o[PairNeighbour])) break;
+    if (cycle > start + 400) fail($sformatf("bank %0d did not finish its walk %s", m,
+                                            wake ? "up" : "down"));
+  end
+  ticks(2);
+endtask
+
+task automatic pair_expect_steps(input int unsigned steps, input int unsigned expected,
+                                 input string what);
+  $display("  %s: %0d steps, expected %0d", what, steps, expected);
+  if (steps != expected) fail($sformatf("%s: the bank walked in %0d steps, expected %0d", what,
+                                        steps, expected));
+endtask
+
+task automatic pair_start(input string name);
+  if (SETUP != SetupDefault && SETUP != SetupProg) begin
+    fail($sformatf("%s needs the default or the progressive configuration", name));
+  end
+  cycle_limit = 20000;
+  stop_random_traffic();
+  reset_for(3);
+  ticks(20);
+  // Deglitch 0, settle 4, residency 0 and idle threshold 4
+  apb_write_word(RegModuleBase + 4 * pair_bank(), {8'd0, 2'd0, 6'd4, 6'd0, 10'd4});
+  apb_write_word(RegModuleBase + 4 * PairNeighbour, {8'd0, 2'd0, 6'd4, 6'd0, 10'd4});
+endtask
+
+// ============================================================================
+// r2_commit_during_walk
+// ============================================================================
+
+// Design review case R2. The bank walks up at a count of 2 and a weight of 10,
+// and a commit of count 6 and weight 2 lands while it is ON, with domain 3
+// tightened to 12 per cycle and per window. The walk down keeps the pair
+// (2, 10): two steps, each charged 10, and the neighbour's OFF step of 7 must
+// wait for a window of its own. Once at rest the bank takes (6, 2) and walks
+// up in six steps of 2. Without the sequencer the weights act from the swap.
+task automatic test_r2_commit_during_walk();
+  int unsigned       steps;
+  domain_cfg_array_t tight;
+  pair_start("r2_commit_during_walk");
+
+  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultFallbackBudgets), 2,
+                  "pair (2, high) at rest");
+  ticks(4);
+  pair_clear_telemetry();
+  pair_walk(1'b1, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(2), "walk up at count 2");
+  pair_expect_ramps(1'b1, pair_high(), "walk up at count 2");
+
+  tight = pair_set(pair_low(), pair_budgets(PairTightBudget, PairTightBudget),
+                   pair_budgets(PairTightBudget, PairTightBudget));
+  pair_commit_set(tight, 6, "pair (6, low) and tight domain 3 while ON");
+  if (!available_o[pair_bank()]) fail("r2_commit_during_walk: the bank left ON at the commit");
+  if (PROGRESSIVE_EN && model.sequencer[pair_bank()].sub_count != 2) begin
+    fail("r2_commit_during_walk: the model took the new count while the bank was ON");
+  end
+
+  set_access(PairNeighbour, 1'b1);
+  wait_available(PairNeighbour, 200);
+  pair_clear_telemetry();
+  pair_walk(1'b0, 1'b1, steps);
+  pair_expect_steps(steps, pair_steps(2), "walk down after the commit");
+  pair_expect_ramps(1'b0, PROGRESSIVE_EN ? pair_high() : pair_low(),
+                    "walk down after the commit");
+
+  ticks(6);
+  pair_clear_telemetry();
+  pair_walk(1'b1, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(6), "walk up once at rest");
+  pair_expect_ramps(1'b1, pair_low(), "walk up once at rest");
+  pair_clear_telemetry();
+  pair_walk(1'b0, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(6), "walk down at the new pair");
+  pair_expect_ramps(1'b0, pair_low(), "walk down at the new pair");
+
+  free_access(pair_bank());
+  free_access(PairNeighbour);
+  drain(2000);
+  report_figures();
+endtask
+
+// ============================================================================
+// r2_registered_request
+// ============================================================================
+
+// The bank is OFF at (2, 10) when its ON request registers in the first held
+// cycle of a commit of (6, 2). It is not at rest in s + 1, so it walks up at
+// the old pair, two steps charged 10, and takes the new pair only once it is
+// back at rest. Without the sequencer the step is charged the new weight.
+task automatic test_r2_registered_request();
+  int unsigned       steps;
+  logic [31:0]       value;
+  bit                error;
+  longint            request;
+  longint            decision;
+  longint            swap;
+  int unsigned       m;
+  pair_start("r2_registered_request");
+  m = pair_bank();
+
+  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultFallbackBudgets), 2,
+                  "pair (2, high) at rest");
+  ticks(4);
+  pair_write(pair_set(pair_low(), DefaultBudgets, DefaultFallbackBudgets), 6);
+
+  // Demand in the decision cycle r registers the ON in r + 1, the first held cycle
+  apb_access(1'b1, RegCtrl, 32'h1, 4'h1, value, error);
+  if (error) fail("r2_registered_request: commit request ended with pslverr_o");
+  request  = cycle;
+  decision = request + NumDomains + 2;
+  swap     = -1;
+  while (cycle < decision - 1) tick();
+  set_access(m, 1'b1);
+  while (swap < 0) begin
+    tick();
+    if (regs.swapped) swap = cycle;
+    if (cycle > decision + 4) fail("r2_registered_request: the commit did not swap");
+  end
+  if (!(model.state[m] == GateOff && model.req[m].valid && model.req[m].dir == DirOn)) begin
+    fail($sformatf("r2_registered_request: the bank has no ON request registered in %0d, the cycle after the swap",
+                   cycle + 1));
+  end
+  $display("  commit requested %0d, decided %0d, swapped %0d, ON registered across the swap",
+           request, decision, swap);
+
+  // The clear acts in s + 1, before the first step is charged in s + 2
+  pair_clear_telemetry();
+  pair_walk(1'b1, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(2), "walk up of the registered request");
+  pair_expect_ramps(1'b1, PROGRESSIVE_EN ? pair_high() : pair_low(),
+                    "walk up of the registered request");
+  expect_read(RegCommitResult, pair_done(), "commit of (6, low)");
+  pair_clear_telemetry();
+  pair_walk(1'b0, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(2), "walk down at the old pair");
+  pair_expect_ramps(1'b0, PROGRESSIVE_EN ? pair_high() : pair_low(), "walk down at the old pair");
+
+  ticks(6);
+  pair_clear_telemetry();
+  pair_walk(1'b1, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(6), "walk up once at rest");
+  pair_expect_ramps(1'b1, pair_low(), "walk up once at rest");
+
+  free_access(m);
+  drain(2000);
+  report_figures();
+endtask
+
+// ============================================================================
+// r2_reject_weight_in_use
+// ============================================================================
+
+// Design review case R6. Budgets of 8 in domain 3, with every shadow weight of
+// the domain at 8 or less, are rejected with code 7 while the bank can still
+// walk at a weight above 8: at rest at (2, 10), ON at (2, 10) after (6, 2) was
+// committed, and ON at (6, 2) after (2, 10) was committed. With every weight of
+// the bank at 2 the same budgets are accepted, although the active weights
+// of other modules of the domain lie above them, because the rule concerns
+// progressive entries only. Without the sequencer no commit ends with code 7.
+// The accepted low budgets are undone before anything switches in domain 3.
+function automatic domain_cfg_array_t pair_low_set(input int unsigned bank_weight);
+  domain_cfg_array_t cfg;
+  cfg = pair_set(bank_weight, pair_budgets(PairLowBudget, PairLowBudget),
+                 pair_budgets(PairLowBudget, PairLowBudget));
+  for (int unsigned e = 0; e < NumEntries; e++) begin
+    if (Floorplan[PairDomain][e].valid && int'(cfg[PairDomain].entry[e].weight) > PairLowBudget) begin
+      cfg[PairDomain].entry[e].weight = weight_t'(PairLowBudget);
+    end
+  end
+  return cfg;
+endfunction
+
+task automatic pair_expect_in_use(input string what);
+  logic [31:0] expected;
+  longint      when;
+  expected = PROGRESSIVE_EN ? result_word(7, PairDomain, module_entry(PairDomain, pair_bank()),
+                                          pair_bank())
+                            : pair_done();
+  pair_write(pair_low_set(pair_low()), 6);
+  pair_commit(expected, what, when);
+endtask
+
+task automatic test_r2_reject_weight_in_use();
+  int unsigned       steps;
+  longint            when;
+  domain_cfg_array_t restore;
+  pair_start("r2_reject_weight_in_use");
+  restore = pair_set(pair_low(), DefaultBudgets, DefaultFallbackBudgets);
+
+  // Bank at its reset pair: accepted in both builds
+  pair_write(pair_low_set(PROGRESSIVE_EN ? pair_low() : PairLowBudget), 6);
+  pair_commit(pair_done(), "budgets of 8 with the bank at (6, 2)", when);
+  pair_commit_set(restore, 6, "budgets restored");
+
+  // At rest at (2, 10): effective and active weight 10
+  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultFallbackBudgets), 2,
+                  "pair (2, high) at rest");
+  ticks(4);
+  if (PROGRESSIVE_EN) pair_expect_in_use("budgets of 8 with the bank at rest at (2, 10)");
+
+  // ON at (2, 10) after (6, 2) was committed: effective weight 10
+  pair_walk(1'b1, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(2), "walk up at count 2");
+  pair_commit_set(restore, 6, "pair (6, low) while ON");
+  pair_expect_in_use("budgets of 8 with the bank ON at (2, 10)");
+  if (!PROGRESSIVE_EN) pair_commit_set(restore, 6, "budgets restored");
+  pair_walk(1'b0, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(2), "walk down at (2, high)");
+  ticks(6);
+
+  // ON at (6, 2) after (2, 10) was committed: active weight 10
+  pair_walk(1'b1, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(6), "walk up at count 6");
+  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultFallbackBudgets), 2,
+                  "pair (2, high) while ON");
+  pair_expect_in_use("budgets of 8 with the bank ON at (6, 2) and active weight 10");
+  pair_commit_set(restore, 6, "budgets restored");
+  pair_walk(1'b0, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(6), "walk down at (6, low)");
+
+  free_access(pair_bank());
+  drain(2000);
+  report_figures();
+endtask
+
+// ============================================================================
+// r2_reversal_across_commit
+// ============================================================================
+
+// The bank is ON at (2, 10) when a commit of (6, 2) is requested, and its
+// demand ends so that its first OFF step, sub-entries 1 to 5, is granted just
+// before the hold. A demand in the first held cycle drops its second OFF step,
+// and after the swap it walks back up at the old pair: one step of five
+// sub-entries charged 10. Without the sequencer the bank is OFF before the
+// hold and its ON step after the swap is charged the new weight.
+task automatic test_r2_reversal_across_commit();
+  int unsigned       steps;
+  int unsigned       ups;
+  int unsigned       downs;
+  int unsigned       last;
+  logic [31:0]       value;
+  bit                error;
+  longint            request;
+  longint            decision;
+  longint            swap;
+  longint            start;
+  int unsigned       m;
+  pair_start("r2_reversal_across_commit");
+  m = pair_bank();
+
+  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultFallbackBudgets), 2,
+                  "pair (2, high) at rest");
+  ticks(4);
+  pair_walk(1'b1, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(2), "walk up at count 2");
+  pair_write(pair_set(pair_low(), DefaultBudgets, DefaultFallbackBudgets), 6);
+  pair_clear_telemetry();
+
+  // Last demand in r - 8: idle expiry in r - 4, first OFF accepted in r - 2 and
+  // granted in r - 1. The demand of r + 1 meets the second OFF in the request
+  // register.
+  apb_access(1'b1, RegCtrl, 32'h1, 4'h1, value, error);
+  if (error) fail("r2_reversal_across_commit: commit request ended with pslverr_o");
+  request  = cycle;
+  decision = request + NumDomains + 2;
+  swap     = -1;
+  ups      = 0;
+  downs    = 0;
+  last     = sub_clocks_on(PairRow);
+  start    = cycle;
+  while (swap < 0 || cycle < swap + 40) begin
+    if (cycle == decision - 8) set_access(m, 1'b0);
+    if (cycle == decision) set_access(m, 1'b1);
+    tick();
+    if (regs.swapped) swap = cycle;
+    if (sub_clocks_on(PairRow) > last) ups++;
+    if (sub_clocks_on(PairRow) < last) begin
+      downs++;
+      if (swap >= 0) fail($sformatf("r2_reversal_across_commit: the bank stepped down in %0d, after the swap",
+                                    cycle));
+    end
+    last = sub_clocks_on(PairRow);
+    if (cycle > start + 200) fail("r2_reversal_across_commit: the commit did not swap");
+  end
+  $display("  commit requested %0d, decided %0d, swapped %0d; %0d steps down, %0d up", request,
+           decision, swap, downs, ups);
+  expect_read(RegCommitResult, pair_done(), "commit of (6, low)");
+  if (downs != 1 || ups != 1) begin
+    fail($sformatf("r2_reversal_across_commit: %0d steps down and %0d up around the swap, expected one of each",
+                   downs, ups));
+  end
+  if (!available_o[m]) fail("r2_reversal_across_commit: the bank is not back ON");
+  pair_expect_ramps(1'b0, pair_high(), "first OFF step before the hold");
+  pair_expect_ramps(1'b1, PROGRESSIVE_EN ? pair_high() : pair_low(),
+                    "reversal step after the swap");
+
+  pair_clear_telemetry();
+  pair_walk(1'b0, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(2), "walk down after the reversal");
+  pair_expect_ramps(1'b0, PROGRESSIVE_EN ? pair_high() : pair_low(),
+                    "walk down after the reversal");
+  ticks(6);
+  pair_clear_telemetry();
+  pair_walk(1'b1, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(6), "walk up once at rest");
+  pair_expect_ramps(1'b1, pair_low(), "walk up once at rest");
+
+  free_access(m);
+  drain(2000);
+  report_figures();
+endtask
