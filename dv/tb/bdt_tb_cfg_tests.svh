@@ -1160,6 +1160,28 @@ task automatic walk_rows(input int unsigned bank, input int unsigned vector, inp
   ticks(4);
 endtask
 
+// Reset set with the weights of two modules scaled, with the sequencer, to
+// cover the last step at a count: the reset weight per sub-entry times the
+// sub-entries of that step
+function automatic domain_cfg_array_t covering_domains(input int unsigned bank,
+                                                       input int unsigned bank_factor,
+                                                       input int unsigned vector,
+                                                       input int unsigned vector_factor);
+  domain_cfg_array_t cfg;
+  int unsigned       module_id;
+  cfg = reset_domains();
+  if (!PROGRESSIVE_EN) return cfg;
+  for (int unsigned d = 0; d < NumDomains; d++) begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (!Floorplan[d][e].valid) continue;
+      module_id = int'(Floorplan[d][e].module_id);
+      if (module_id == bank) cfg[d].entry[e].weight *= weight_t'(bank_factor);
+      if (module_id == vector) cfg[d].entry[e].weight *= weight_t'(vector_factor);
+    end
+  end
+  return cfg;
+endfunction
+
 task automatic test_cfg_sub_count_commit();
   sub_count_array_t counts;
   int unsigned      bank;
@@ -1173,9 +1195,12 @@ task automatic test_cfg_sub_count_commit();
   bank   = int'(ProgressiveMap[0].module_id);
   vector = int'(ProgressiveMap[4].module_id);
 
+  // The weights committed with each count cover its last step
   counts    = ResetConfig.sub_count;
   counts[0] = sub_count_t'(3);
   counts[4] = sub_count_t'(2);
+  write_shadow(covering_domains(bank, int'(ProgressiveMap[0].sub_count) - 2, vector,
+                                int'(ProgressiveMap[4].sub_count) - 1));
   apb_write_word(RegSubCount, count_word(counts));
   apb_write_word(RegCtrl, 32'h1);
   ticks(NumDomains + 6);
@@ -1189,6 +1214,7 @@ task automatic test_cfg_sub_count_commit();
   end
 
   // Back to the map counts while both are on: the walk down keeps the old counts
+  write_shadow(reset_domains());
   apb_write_word(RegSubCount, count_word(ResetConfig.sub_count));
   apb_write_word(RegCtrl, 32'h1);
   ticks(NumDomains + 6);

@@ -187,6 +187,9 @@ task automatic pair_start(input string name);
   // Deglitch 0, settle 4, residency 0 and idle threshold 4
   apb_write_word(RegModuleBase + 4 * pair_bank(), {8'd0, 2'd0, 6'd4, 6'd0, 10'd4});
   apb_write_word(RegModuleBase + 4 * PairNeighbour, {8'd0, 2'd0, 6'd4, 6'd0, 10'd4});
+  // The bank's demand is held across several commits, longer than the stuck
+  // limit, so the stuck check is turned off.
+  apb_write_word(RegMonitor, {28'd0, ResetConfig.global_cfg.chatter_limit});
 endtask
 
 // ============================================================================
