@@ -236,8 +236,9 @@ The table lists the cases found by reading the plan a second time.
        and a module whose weights changed in the cycle before is not
        bypassed. The register unit exposes the pairs (interface, Sections
        10.1, 10.8 and 7.11).
-     - top / r2_commit_during_walk and top / r2_registered_request, written
-       against the interface; assertions ``PairLoadsOnlyAtRest``,
+     - top / r2_commit_during_walk, top / r2_registered_request and top /
+       r2_reversal_across_commit, also in top_reduced, with the real-current
+       checker of the top-level testbench in every run; assertions ``PairLoadsOnlyAtRest``,
        ``PairHeldThroughStep`` and ``PairChangeFlagged`` of ``bdt_avail``
        and ``CountLoadsOnlyWhenEmpty`` and ``CountHeldUnlessLoaded`` of
        ``bdt_prog_seq``; top / cfg_sub_count_commit and top_prog /
@@ -280,9 +281,10 @@ The table lists the cases found by reading the plan a second time.
        enabled progressive entry, or its weight in the active set, which a
        module at rest can still load before the swap, exceeds a normal or
        fallback budget of the new set (interface, Section 11.4).
-     - assertions ``ResultCodeLegal`` of ``bdt_cfg_validate`` and
-       ``EffectiveWeightWithinBudgets`` at the top level; no directed test of
-       code 7 yet
+     - top / r2_reject_weight_in_use, also in top_reduced, where no commit
+       ends with code 7; assertions ``ResultCodeLegal`` of
+       ``bdt_cfg_validate`` and ``EffectiveWeightWithinBudgets`` at the top
+       level
 
 4. Findings from verification
 =============================

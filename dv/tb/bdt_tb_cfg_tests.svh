@@ -109,6 +109,19 @@ task automatic write_shadow(input domain_cfg_array_t cfg);
   end
 endtask
 
+// Only the words that differ from the shadow set
+task automatic write_shadow_changes(input domain_cfg_array_t cfg);
+  for (int unsigned d = 0; d < NumDomains; d++) begin
+    for (int unsigned word = 0; word < ShadowWords; word++) begin
+      if (domain_word(cfg, d, shadow_offset(word)) !== regs.shadow_word(regs.shadow, d,
+                                                                         shadow_offset(word))) begin
+        apb_write_word(shadow_address(d, shadow_offset(word)),
+                       domain_word(cfg, d, shadow_offset(word)));
+      end
+    end
+  end
+endtask
+
 // Every shadow word read back against a set
 task automatic check_shadow(input domain_cfg_array_t cfg, input string what);
   for (int unsigned d = 0; d < NumDomains; d++) begin
@@ -1199,7 +1212,7 @@ task automatic test_cfg_sub_count_commit();
   counts    = ResetConfig.sub_count;
   counts[0] = sub_count_t'(3);
   counts[4] = sub_count_t'(2);
-  write_shadow(covering_domains(bank, int'(ProgressiveMap[0].sub_count) - 2, vector,
+  write_shadow_changes(covering_domains(bank, int'(ProgressiveMap[0].sub_count) - 2, vector,
                                 int'(ProgressiveMap[4].sub_count) - 1));
   apb_write_word(RegSubCount, count_word(counts));
   apb_write_word(RegCtrl, 32'h1);
@@ -1214,7 +1227,7 @@ task automatic test_cfg_sub_count_commit();
   end
 
   // Back to the map counts while both are on: the walk down keeps the old counts
-  write_shadow(reset_domains());
+  write_shadow_changes(reset_domains());
   apb_write_word(RegSubCount, count_word(ResetConfig.sub_count));
   apb_write_word(RegCtrl, 32'h1);
   ticks(NumDomains + 6);

@@ -50,7 +50,8 @@ function automatic budget_set_t pair_budgets(input int unsigned per_cycle,
 endfunction
 
 // Shadow set with the bank at one weight in each of its domains and the
-// budgets of domain 3 given; every other field keeps the reset set.
+// budgets of domain 3 given. The bank's other domains take the normal budgets
+// as fallback budgets too, so that a whole-bank weight of 14 fits them.
 function automatic domain_cfg_array_t pair_set(input int unsigned weight,
                                                input budget_set_t normal,
                                                input budget_set_t fallback);
@@ -60,6 +61,7 @@ function automatic domain_cfg_array_t pair_set(input int unsigned weight,
     for (int unsigned e = 0; e < NumEntries; e++) begin
       if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == pair_bank()) begin
         cfg[d].entry[e].weight = weight_t'(weight);
+        cfg[d].fallback        = DefaultBudgets;
       end
     end
   end
@@ -73,15 +75,7 @@ task automatic pair_write(input domain_cfg_array_t cfg, input int unsigned count
   counts          = ResetConfig.sub_count;
   counts[PairRow] = sub_count_t'(count);
   apb_write_word(RegSubCount, count_word(counts));
-  for (int unsigned d = 0; d < NumDomains; d++) begin
-    for (int unsigned word = 0; word < ShadowWords; word++) begin
-      if (domain_word(cfg, d, shadow_offset(word)) !== regs.shadow_word(regs.shadow, d,
-                                                                         shadow_offset(word))) begin
-        apb_write_word(shadow_address(d, shadow_offset(word)),
-                       domain_word(cfg, d, shadow_offset(word)));
-      end
-    end
-  end
+  write_shadow_changes(cfg);
 endtask
 
 // Commit with the result expected; returns the swap cycle, or the decision
@@ -207,7 +201,7 @@ task automatic test_r2_commit_during_walk();
   domain_cfg_array_t tight;
   pair_start("r2_commit_during_walk");
 
-  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultFallbackBudgets), 2,
+  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultBudgets), 2,
                   "pair (2, high) at rest");
   ticks(4);
   pair_clear_telemetry();
@@ -266,10 +260,10 @@ task automatic test_r2_registered_request();
   pair_start("r2_registered_request");
   m = pair_bank();
 
-  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultFallbackBudgets), 2,
+  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultBudgets), 2,
                   "pair (2, high) at rest");
   ticks(4);
-  pair_write(pair_set(pair_low(), DefaultBudgets, DefaultFallbackBudgets), 6);
+  pair_write(pair_set(pair_low(), DefaultBudgets, DefaultBudgets), 6);
 
   // Demand in the decision cycle r registers the ON in r + 1, the first held cycle
   apb_access(1'b1, RegCtrl, 32'h1, 4'h1, value, error);
@@ -353,7 +347,7 @@ task automatic test_r2_reject_weight_in_use();
   longint            when;
   domain_cfg_array_t restore;
   pair_start("r2_reject_weight_in_use");
-  restore = pair_set(pair_low(), DefaultBudgets, DefaultFallbackBudgets);
+  restore = pair_set(pair_low(), DefaultBudgets, DefaultBudgets);
 
   // Bank at its reset pair: accepted in both builds
   pair_write(pair_low_set(PROGRESSIVE_EN ? pair_low() : PairLowBudget), 6);
@@ -361,7 +355,7 @@ task automatic test_r2_reject_weight_in_use();
   pair_commit_set(restore, 6, "budgets restored");
 
   // At rest at (2, 10): effective and active weight 10
-  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultFallbackBudgets), 2,
+  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultBudgets), 2,
                   "pair (2, high) at rest");
   ticks(4);
   if (PROGRESSIVE_EN) pair_expect_in_use("budgets of 8 with the bank at rest at (2, 10)");
@@ -379,7 +373,7 @@ task automatic test_r2_reject_weight_in_use();
   // ON at (6, 2) after (2, 10) was committed: active weight 10
   pair_walk(1'b1, 1'b0, steps);
   pair_expect_steps(steps, pair_steps(6), "walk up at count 6");
-  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultFallbackBudgets), 2,
+  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultBudgets), 2,
                   "pair (2, high) while ON");
   pair_expect_in_use("budgets of 8 with the bank ON at (6, 2) and active weight 10");
   pair_commit_set(restore, 6, "budgets restored");
@@ -416,12 +410,12 @@ task automatic test_r2_reversal_across_commit();
   pair_start("r2_reversal_across_commit");
   m = pair_bank();
 
-  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultFallbackBudgets), 2,
+  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultBudgets), 2,
                   "pair (2, high) at rest");
   ticks(4);
   pair_walk(1'b1, 1'b0, steps);
   pair_expect_steps(steps, pair_steps(2), "walk up at count 2");
-  pair_write(pair_set(pair_low(), DefaultBudgets, DefaultFallbackBudgets), 6);
+  pair_write(pair_set(pair_low(), DefaultBudgets, DefaultBudgets), 6);
   pair_clear_telemetry();
 
   // Last demand in r - 8: idle expiry in r - 4, first OFF accepted in r - 2 and

@@ -135,6 +135,7 @@ module bdt_tb_top
   bit [NumModules-1:0]   hint_noise;
   bit                    random_side_inputs;
   bit                    apb_random;
+  bit                    apb_plausible;
   int unsigned           hint_per_mille;
   int unsigned           apb_phase;
   bit                    apb_select;
@@ -349,6 +350,39 @@ module bdt_tb_top
     return value;
   endfunction
 
+  // Random sub-entry counts that the shadow weights of each row still cover
+  function automatic logic [31:0] plausible_counts();
+    logic [31:0] value;
+    int unsigned module_id;
+    int unsigned wired;
+    int unsigned count;
+    bit          covered;
+    value = '0;
+    for (int unsigned r = 0; r < NumProgressive; r++) begin
+      if (!regs.row_used(r)) continue;
+      module_id = int'(ProgressiveMap[r].module_id);
+      wired     = int'(ProgressiveMap[r].sub_count);
+      count     = $urandom_range(wired, 1);
+      do begin
+        covered = 1'b1;
+        for (int unsigned d = 0; d < NumDomains; d++) begin
+          for (int unsigned e = 0; e < NumEntries; e++) begin
+            if (regs.entry_holds_module(d, e) && int'(Floorplan[d][e].module_id) == module_id &&
+                int'(regs.shadow[d].entry[e].weight) <
+                real_current.weight_floor(module_id, d, count)) begin
+              covered = 1'b0;
+            end
+          end
+        end
+        if (!covered) count++;
+      end while (!covered && count < wired);
+      value[4*r+:4] = 4'(count);
+    end
+    return value;
+  endfunction
+
+  // With +apb_plausible every shadow and count write keeps the set valid, so
+  // that commits swap under traffic.
   function automatic void random_apb_transfer();
     int unsigned pick;
     int unsigned offset;
@@ -357,14 +391,24 @@ module bdt_tb_top
     pstrb_i  = 4'($urandom_range(15, 0));
     pprot_i  = 3'($urandom_range(7, 0));
     pick     = $urandom_range(99, 0);
+    if (apb_plausible && pick < 10) begin
+      paddr_i  = ApbAddrWidth'(RegSubCount);
+      pwrite_i = 1'b1;
+      pwdata_i = plausible_counts();
+      pstrb_i  = 4'hF;
+      return;
+    end
     if (pick < 35) begin
       paddr_i = ApbAddrWidth'($urandom_range(4095, 0));
+      if (apb_plausible && regs.decode(paddr_i).kind inside {ClassShadow, ClassSubCount}) begin
+        paddr_i = ApbAddrWidth'(RegIrqEnable);
+      end
     end else if (pick < 70) begin
       offset   = 4 * $urandom_range(8, 0);
       paddr_i  = ApbAddrWidth'(RegShadowBase + RegShadowStride * $urandom_range(NumDomains - 1, 0) +
                                offset) | ApbAddrWidth'($urandom_range(3, 0));
       pwrite_i = ($urandom_range(3, 0) != 0);
-      if ($urandom_range(9, 0) != 0) begin
+      if (apb_plausible || $urandom_range(9, 0) != 0) begin
         pwdata_i = plausible_shadow_word(int'(paddr_i - RegShadowBase) / RegShadowStride, offset);
         pstrb_i  = 4'hF;
       end
@@ -776,6 +820,7 @@ module bdt_tb_top
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 1 << 30;
     mismatch_continue = $test$plusargs("mismatch_continue");
     apb_selftest      = $test$plusargs("apb_check_selftest");
+    apb_plausible     = $test$plusargs("apb_plausible");
     mismatches        = 0;
     throttle_mismatches = 0;
     first_mismatch    = "";
