@@ -317,7 +317,7 @@ module bdt_tb_top
       ShadowFbWindow: value = {6'd0, 10'($urandom_range(60, 24)), 6'd0, 10'($urandom_range(60, 24))};
       default: begin
         for (int unsigned k = 0; k < 4; k++) begin
-          value[8*k+7]  = ($urandom_range(19, 0) != 0);
+          value[8*k+7]  = apb_plausible || ($urandom_range(19, 0) != 0);
           value[8*k+:5] = 5'($urandom_range(12, 0));
         end
       end

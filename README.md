@@ -226,9 +226,11 @@ Each line is a known issue of the design as it stands, with its reason.
   undecided too. The latency tasks have no progressive row, freeze or
   fallback, which formal_sim checks in simulation only.
 - The effective count and weights of the progressive rows (interface,
-  Section 10.1) are not yet readable over APB, and no directed test of
-  review cases R2 and R6 (commit code 7) is in the regression yet. The
-  register unit bench drives the validator's effective weights with zero.
+  Section 10.1) are not yet readable over APB, and the register map of
+  Section 11.2 gives no address for them. The tests of review cases R2 and
+  R6 therefore check the charges through the telemetry ramps and the
+  commit results, not the pairs themselves. The register unit bench drives
+  the validator's effective weights with zero.
 - The formal harnesses connect the admission engine to the active
   configuration, not to the effective weights of the top level, and tie the
   availability interface's active weights to zero, so the proofs do not
