@@ -9,6 +9,7 @@ module bdt_tb_top
   import bdt_tb_setup_pkg::*;
   import bdt_tb_core_pkg::*;
   import bdt_tb_check_pkg::*;
+  import bdt_tb_current_pkg::*;
 #(
   parameter bit          PREEMPT_EN     = 1'b1,
   parameter bit          PROGRESSIVE_EN = 1'b1,
@@ -108,6 +109,7 @@ module bdt_tb_top
   bdt_model      model;
   bdt_reg_model  regs;
   bdt_tb_checker monitor;
+  bdt_tb_current real_current;
   bdt_tb_core    cores [NumModules];
 
   string       test_name;
@@ -136,6 +138,7 @@ module bdt_tb_top
   bit [NumModules-1:0]   hint_noise;
   bit                    random_side_inputs;
   bit                    apb_random;
+  bit                    apb_plausible;
   int unsigned           hint_per_mille;
   int unsigned           apb_phase;
   bit                    apb_select;
@@ -317,7 +320,7 @@ module bdt_tb_top
       ShadowFbWindow: value = {6'd0, 10'($urandom_range(60, 24)), 6'd0, 10'($urandom_range(60, 24))};
       default: begin
         for (int unsigned k = 0; k < 4; k++) begin
-          value[8*k+7]  = ($urandom_range(19, 0) != 0);
+          value[8*k+7]  = apb_plausible || ($urandom_range(19, 0) != 0);
           value[8*k+:5] = 5'($urandom_range(12, 0));
         end
       end
@@ -325,6 +328,64 @@ module bdt_tb_top
     return value;
   endfunction
 
+  // Random entry words keep a weight that covers the real current of every
+  // step at the shadow count, so that a commit never makes the current model
+  // untrue.
+  function automatic logic [31:0] truthful_shadow_word(input int unsigned d,
+                                                       input int unsigned offset,
+                                                       input logic [31:0] value);
+    int unsigned entry;
+    int unsigned module_id;
+    int unsigned count;
+    int unsigned floor;
+    if (offset < ShadowEntry0 || offset >= ShadowBudget || d >= NumDomains) return value;
+    for (int unsigned k = 0; k < 4; k++) begin
+      entry = 4 * ((offset - ShadowEntry0) / 4) + k;
+      if (!regs.entry_holds_module(d, entry)) continue;
+      module_id = int'(Floorplan[d][entry].module_id);
+      count     = 0;
+      if (real_current.row_of[module_id] >= 0) begin
+        count = int'(regs.shadow_sub[real_current.row_of[module_id]]);
+      end
+      floor = real_current.weight_floor(module_id, d, count);
+      if (int'(value[8*k+:5]) < floor) value[8*k+:5] = 5'(floor);
+    end
+    return value;
+  endfunction
+
+  // Random sub-entry counts that the shadow weights of each row still cover
+  function automatic logic [31:0] plausible_counts();
+    logic [31:0] value;
+    int unsigned module_id;
+    int unsigned wired;
+    int unsigned count;
+    bit          covered;
+    value = '0;
+    for (int unsigned r = 0; r < NumProgressive; r++) begin
+      if (!regs.row_used(r)) continue;
+      module_id = int'(ProgressiveMap[r].module_id);
+      wired     = int'(ProgressiveMap[r].sub_count);
+      count     = $urandom_range(wired, 1);
+      do begin
+        covered = 1'b1;
+        for (int unsigned d = 0; d < NumDomains; d++) begin
+          for (int unsigned e = 0; e < NumEntries; e++) begin
+            if (regs.entry_holds_module(d, e) && int'(Floorplan[d][e].module_id) == module_id &&
+                int'(regs.shadow[d].entry[e].weight) <
+                real_current.weight_floor(module_id, d, count)) begin
+              covered = 1'b0;
+            end
+          end
+        end
+        if (!covered) count++;
+      end while (!covered && count < wired);
+      value[4*r+:4] = 4'(count);
+    end
+    return value;
+  endfunction
+
+  // With +apb_plausible every shadow and count write keeps the set valid, so
+  // that commits swap under traffic.
   function automatic void random_apb_transfer();
     int unsigned pick;
     int unsigned offset;
@@ -333,14 +394,24 @@ module bdt_tb_top
     pstrb_i  = 4'($urandom_range(15, 0));
     pprot_i  = 3'($urandom_range(7, 0));
     pick     = $urandom_range(99, 0);
+    if (apb_plausible && pick < 10) begin
+      paddr_i  = ApbAddrWidth'(RegSubCount);
+      pwrite_i = 1'b1;
+      pwdata_i = plausible_counts();
+      pstrb_i  = 4'hF;
+      return;
+    end
     if (pick < 35) begin
       paddr_i = ApbAddrWidth'($urandom_range(4095, 0));
+      if (apb_plausible && regs.decode(paddr_i).kind inside {ClassShadow, ClassSubCount}) begin
+        paddr_i = ApbAddrWidth'(RegIrqEnable);
+      end
     end else if (pick < 70) begin
       offset   = 4 * $urandom_range(8, 0);
       paddr_i  = ApbAddrWidth'(RegShadowBase + RegShadowStride * $urandom_range(NumDomains - 1, 0) +
                                offset) | ApbAddrWidth'($urandom_range(3, 0));
       pwrite_i = ($urandom_range(3, 0) != 0);
-      if ($urandom_range(9, 0) != 0) begin
+      if (apb_plausible || $urandom_range(9, 0) != 0) begin
         pwdata_i = plausible_shadow_word(int'(paddr_i - RegShadowBase) / RegShadowStride, offset);
         pstrb_i  = 4'hF;
       end
@@ -353,6 +424,10 @@ module bdt_tb_top
       paddr_i = ApbAddrWidth'(RegTelemBase + 4 * $urandom_range(4 * NumDomains - 1, 0));
     end
     if (pwrite_i && acts_directly(paddr_i)) pstrb_i = '0;
+    if (pwrite_i && regs.decode(paddr_i).kind == ClassShadow) begin
+      pwdata_i = truthful_shadow_word(regs.decode(paddr_i).index, regs.decode(paddr_i).offset,
+                                      pwdata_i);
+    end
   endfunction
 
   function automatic void drive_apb();
@@ -452,6 +527,7 @@ module bdt_tb_top
       regs.reset();
       model.reset();
       monitor.restart();
+      real_current.restart();
     end else begin
       regs.before_step();
       monitor.cfg.module_cfg = model.active_cfg.module_cfg;
@@ -461,6 +537,7 @@ module bdt_tb_top
       monitor.hint_clear     = model.hint_clear;
       monitor.fault_clear    = model.fault_clear;
       monitor.observe(cycle, access, hint, clk_en, available, sub, throttle);
+      real_current.observe(cycle, clk_en, sub);
       monitor.observe_sensors(code, valid, parity);
       model.sense(code, valid, parity);
       if (trace && cycle >= trace_from) begin
@@ -490,6 +567,7 @@ module bdt_tb_top
       end
     end
     if (monitor.errors != 0) fail(monitor.first_error);
+    if (real_current.errors != 0) fail(real_current.first_error);
     if (model.errors != 0) fail($sformatf("model: %s", model.first_error));
   endfunction
 
@@ -645,6 +723,7 @@ module bdt_tb_top
 
   function automatic void report_figures();
     monitor.report("  ");
+    real_current.report("  ");
     figure("worst_wake_latency", monitor.worst_wake_latency, "cycles from demand to clk_en_o");
     figure("worst_wake_module", monitor.worst_wake_module, "");
     figure("worst_request_to_grant", monitor.worst_grant_latency, "cycles");
@@ -674,6 +753,15 @@ module bdt_tb_top
       figure("worst_step_down", worst_down, "");
       figure("worst_window_up", worst_window_up, "");
       figure("worst_window_down", worst_window_down, "");
+      worst_up   = 0;
+      worst_down = 0;
+      for (int unsigned d = 0; d < NumDomains; d++) begin
+        if (real_current.worst_up[d] > worst_up) worst_up = real_current.worst_up[d];
+        if (real_current.worst_down[d] < worst_down) worst_down = real_current.worst_down[d];
+      end
+      figure("worst_real_step_up", worst_up, "");
+      figure("worst_real_step_down", worst_down, "");
+      figure("real_steps_checked", real_current.steps_checked, "");
     end
   endfunction
 
@@ -681,6 +769,7 @@ module bdt_tb_top
   `include "bdt_tb_droop_tests.svh"
   `include "bdt_tb_prog_tests.svh"
   `include "bdt_tb_cfg_tests.svh"
+  `include "bdt_tb_pair_tests.svh"
 
   // ==========================================================================
   // Run-time setup
@@ -827,6 +916,7 @@ module bdt_tb_top
     if (!$value$plusargs("trace_from=%d", trace_from)) trace_from = 1 << 30;
     mismatch_continue = $test$plusargs("mismatch_continue");
     apb_selftest      = $test$plusargs("apb_check_selftest");
+    apb_plausible     = $test$plusargs("apb_plausible");
     mismatches        = 0;
     throttle_mismatches = 0;
     first_mismatch    = "";
@@ -851,6 +941,11 @@ module bdt_tb_top
                   ResetConfig, PREEMPT_EN, PROGRESSIVE_EN);
     regs    = new(NumModules, NumDomains, NumEntries, NumProgressive, Floorplan, ProgressiveMap,
                   ResetConfig, PREEMPT_EN, PROGRESSIVE_EN, DROOP_EN, model);
+    real_current = new(NumModules, NumDomains, NumEntries, NumProgressive, Floorplan,
+                       ProgressiveMap, ResetConfig, monitor);
+    // With +current_check_selftest every current is raised eightfold, so the
+    // real-current check must fail; it shows that the check is live.
+    if ($test$plusargs("current_check_selftest")) real_current.scale(8);
     model.reset();
     monitor.droop_en = DROOP_EN;
     model.set_droop(DROOP_EN);
@@ -870,6 +965,7 @@ module bdt_tb_top
   function automatic void finish_test();
     $display("  %0d cycles, %0d APB access phases checked, commits swapped %0d, rejected %0d",
              cycle, apb_checked, regs.commits_done, regs.commits_rejected);
+    $display("  real current checked in %0d domain steps", real_current.steps_checked);
     if (mismatch_continue) $display("  differences from the model: %0d, of them on throttle_o: %0d",
                                     mismatches, throttle_mismatches);
     if (mismatches != 0) fail($sformatf("%0d differences from the model, the first: %s", mismatches,
@@ -937,6 +1033,10 @@ module bdt_tb_top
   `BDT_TEST("apb_reset", test_apb_reset)
   `BDT_TEST("cfg_reject_sub_count", test_cfg_reject_sub_count)
   `BDT_TEST("cfg_sub_count_commit", test_cfg_sub_count_commit)
+  `BDT_TEST("r2_commit_during_walk", test_r2_commit_during_walk)
+  `BDT_TEST("r2_registered_request", test_r2_registered_request)
+  `BDT_TEST("r2_reject_weight_in_use", test_r2_reject_weight_in_use)
+  `BDT_TEST("r2_reversal_across_commit", test_r2_reversal_across_commit)
 
   `undef BDT_TEST
 

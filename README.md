@@ -244,16 +244,10 @@ Each line is a known issue of the design as it stands, with its reason.
   that limit rests on reasoning only, because the task that looks past it is
   undecided too. The latency tasks have no progressive row, freeze or
   fallback, which formal_sim checks in simulation only.
-- The effective count and weights of the progressive rows (interface,
-  Section 10.1) are not yet readable over APB, and no directed test of
-  review cases R2 and R6 (commit code 7) is in the regression yet. The
-  register unit bench drives the validator's effective weights with zero.
-- The block model of the top-level bench still takes a progressive count
-  whenever the module is OFF with nothing registered or in flight, and
-  charges the weights of the active set. Where a commit changes the count or
-  a weight of a progressive module that is not at rest, it differs from the
-  design: top / random 2 fails at cycle 2532 and top /
-  cfg_o5_commit_pending at cycle 339.
+- The tests of review cases R2 and R6 check the charges through the
+  telemetry ramps and the commit results. They do not yet read the
+  effective-pair registers (interface, Section 11.2.6), and the register
+  unit bench drives the validator's effective weights with zero.
 - The formal harnesses connect the admission engine to the active
   configuration, not to the effective weights of the top level, and tie the
   availability interface's active weights to zero, so the proofs do not
