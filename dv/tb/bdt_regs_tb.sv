@@ -710,6 +710,9 @@ module bdt_regs_tb
     addr_t       base;
     int unsigned d;
 
+    // No walking pair holds a weight, so code 7 cannot reject the sets
+    // below; the top-level test r2_reject_weight_in_use covers that code.
+    effective = '0;
     take_active();
     check_active("after reset");
     read_word(AddrResult, result);
