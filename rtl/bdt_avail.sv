@@ -9,8 +9,9 @@ module bdt_avail
   parameter int unsigned         NUM_PROGRESSIVE = DefaultNumProgressive,
   parameter progressive_map_t    PROGRESSIVE_MAP = DefaultProgressiveMap,
   parameter bit                  PROGRESSIVE_EN  = 1'b1,
-  // Effective weights of each row after reset
-  parameter prog_weights_array_t RESET_WEIGHT    = '0
+  // Effective weights and enables of each row after reset
+  parameter prog_weights_array_t RESET_WEIGHT    = '0,
+  parameter prog_enables_array_t RESET_ENABLE    = '0
 ) (
   input  logic                                                     clk_i,
   // Assertions sample the reset in their disable condition
@@ -28,6 +29,7 @@ module bdt_avail
   /* verilator lint_off UNUSEDSIGNAL */
   input  sub_count_t      [NUM_PROGRESSIVE-1:0]                    sub_count_i,
   input  prog_weights_t   [NUM_PROGRESSIVE-1:0]                    weight_i,
+  input  prog_enables_t   [NUM_PROGRESSIVE-1:0]                    enable_i,
   /* verilator lint_on UNUSEDSIGNAL */
   output request_t        [    NUM_MODULES-1:0]                    req_o,
   output logic            [    NUM_MODULES-1:0]                    module_off_o,
@@ -97,6 +99,7 @@ module bdt_avail
       logic          at_rest;
       sub_count_t    count;
       prog_weights_t weight_q;
+      prog_enables_t enable_q;
       logic          changed_q;
 
       // The pair is loaded only while neither S1 nor the bypass can accept
@@ -119,20 +122,25 @@ module bdt_avail
         .count_o     (count)
       );
 
-      // Effective weights, loaded with the count. The fit bits of the bypass
-      // are registered a cycle ahead, so a change blocks the bypass for one
-      // cycle.
+      // Effective weights and enables, loaded with the count. The fit bits
+      // of the bypass are registered a cycle ahead, so a weight change blocks
+      // the bypass for one cycle. An enable change needs no block, because a
+      // fit bit taken while the entry was disabled is clear.
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           weight_q  <= RESET_WEIGHT[Row];
+          enable_q  <= RESET_ENABLE[Row];
           changed_q <= 1'b0;
         end else begin
-          if (at_rest) weight_q <= weight_i[Row];
+          if (at_rest) begin
+            weight_q <= weight_i[Row];
+            enable_q <= enable_i[Row];
+          end
           changed_q <= at_rest && (weight_i[Row] != weight_q);
         end
       end
 
-      assign effective_o[Row]  = '{count: count, weight: weight_q};
+      assign effective_o[Row]  = '{enable: enable_q, count: count, weight: weight_q};
       assign pair_changed_o[m] = changed_q;
 
 `ifndef SYNTHESIS
@@ -162,7 +170,11 @@ module bdt_avail
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          pair_before_q <= '{count: sub_count_t'(SubCount), weight: RESET_WEIGHT[Row]};
+          pair_before_q <= '{
+            enable: RESET_ENABLE[Row],
+            count:  sub_count_t'(SubCount),
+            weight: RESET_WEIGHT[Row]
+          };
           rest_before_q <= 1'b0;
         end else begin
           pair_before_q <= effective_o[Row];
@@ -230,7 +242,7 @@ module bdt_avail
     // A row gating as one entry uses the weights of the active set.
     if (!row_sequenced(r)) begin : g_follow
       if (PROGRESSIVE_EN && row_used(r)) begin : g_single_pair
-        assign effective_o[r] = '{count: sub_count_t'(1), weight: weight_i[r]};
+        assign effective_o[r] = '{enable: enable_i[r], count: sub_count_t'(1), weight: weight_i[r]};
       end else begin : g_no_pair
         assign effective_o[r] = '0;
       end

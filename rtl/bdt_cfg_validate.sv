@@ -117,6 +117,8 @@ module bdt_cfg_validate
   entry_mask_t progressive_selected;
   weight_t     [NUM_ENTRIES-1:0] effective_selected;
   weight_t     [NUM_ENTRIES-1:0] active_selected;
+  entry_mask_t effective_enabled;
+  entry_mask_t active_enabled;
   entry_mask_t order_fail_d, order_fail_q;
   entry_mask_t normal_fail_d, normal_fail_q;
   entry_mask_t fallback_fail_d, fallback_fail_q;
@@ -130,6 +132,8 @@ module bdt_cfg_validate
     progressive_selected = '0;
     effective_selected   = '0;
     active_selected      = '0;
+    effective_enabled    = '0;
+    active_enabled       = '0;
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       if (index_q == domain_id_t'(d)) begin
         selected = shadow_i[d];
@@ -138,6 +142,8 @@ module bdt_cfg_validate
             progressive_selected[e] = 1'b1;
             effective_selected[e]   = effective_i[ProgSlot[d][e].row].weight[ProgSlot[d][e].slot];
             active_selected[e]      = active_i[d].entry[e].weight;
+            effective_enabled[e]    = effective_i[ProgSlot[d][e].row].enable[ProgSlot[d][e].slot];
+            active_enabled[e]       = active_i[d].entry[e].enable;
           end
         end
       end
@@ -163,11 +169,13 @@ module bdt_cfg_validate
       enabled_d[e]       = selected.entry[e].enable;
       normal_fail_d[e]   = enabled_d[e] && over_budget(selected.entry[e].weight, selected.normal);
       fallback_fail_d[e] = enabled_d[e] && over_budget(selected.entry[e].weight, selected.fallback);
-      in_use_fail_d[e]   = enabled_d[e] && progressive_selected[e]
-                        && (over_budget(effective_selected[e], selected.normal)
-                            || over_budget(effective_selected[e], selected.fallback)
-                            || over_budget(active_selected[e], selected.normal)
-                            || over_budget(active_selected[e], selected.fallback));
+      in_use_fail_d[e]   = progressive_selected[e]
+                        && ((effective_enabled[e]
+                             && (over_budget(effective_selected[e], selected.normal)
+                                 || over_budget(effective_selected[e], selected.fallback)))
+                            || (active_enabled[e]
+                                && (over_budget(active_selected[e], selected.normal)
+                                    || over_budget(active_selected[e], selected.fallback))));
     end
   end
 

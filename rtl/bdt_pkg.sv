@@ -411,15 +411,20 @@ package bdt_pkg;
   // Weight of a progressive module in each of its domains, lowest domain first
   typedef weight_t [MaxModuleDomains-1:0] prog_weights_t;
 
-  // Count and per-domain weights that a progressive module walks at, in the
-  // order of its domains in the module map
+  // Enable of a progressive module's entry in each of its domains
+  typedef logic [MaxModuleDomains-1:0] prog_enables_t;
+
+  // Enables, count and per-domain weights that a progressive module walks
+  // at, in the order of its domains in the module map
   typedef struct packed {
+    prog_enables_t enable;
     sub_count_t    count;
     prog_weights_t weight;
   } prog_effective_t;
 
   typedef prog_effective_t [MaxProgressive-1:0] prog_effective_array_t;
   typedef prog_weights_t   [MaxProgressive-1:0] prog_weights_array_t;
+  typedef prog_enables_t   [MaxProgressive-1:0] prog_enables_array_t;
 
   // Progressive row and domain slot of each floorplan entry
   localparam int unsigned ProgRowWidth = $clog2(MaxProgressive);

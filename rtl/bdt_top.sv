@@ -65,7 +65,8 @@ module bdt_top
       PROGRESSIVE_EN
   );
 
-  // Weights of each row's module in the reset set, lowest domain first
+  // Weights and enables of each row's module in the reset set, lowest
+  // domain first
   function automatic prog_weights_array_t reset_weights();
     prog_weights_array_t weights;
     weights = '0;
@@ -79,7 +80,21 @@ module bdt_top
     return weights;
   endfunction
 
+  function automatic prog_enables_array_t reset_enables();
+    prog_enables_array_t enables;
+    enables = '0;
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        if (ProgSlot[d][e].valid) begin
+          enables[ProgSlot[d][e].row][ProgSlot[d][e].slot] = RESET_CONFIG.domain[d].entry[e].enable;
+        end
+      end
+    end
+    return enables;
+  endfunction
+
   localparam prog_weights_array_t ResetWeight = reset_weights();
+  localparam prog_enables_array_t ResetEnable = reset_enables();
 
   // ==========================================================================
   // Configuration, flags and telemetry
@@ -177,16 +192,19 @@ module bdt_top
   logic     [NUM_MODULES-1:0] in_flight;
 
   prog_weights_t   [NUM_PROGRESSIVE-1:0] active_weight;
+  prog_enables_t   [NUM_PROGRESSIVE-1:0] active_enable;
   prog_effective_t [NUM_PROGRESSIVE-1:0] effective;
   logic            [    NUM_MODULES-1:0] pair_changed;
 
-  // Active weights of each progressive row
+  // Active weights and enables of each progressive row
   always_comb begin
     active_weight = '0;
+    active_enable = '0;
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
         if (ProgSlot[d][e].valid) begin
           active_weight[ProgSlot[d][e].row][ProgSlot[d][e].slot] = domain_cfg[d].entry[e].weight;
+          active_enable[ProgSlot[d][e].row][ProgSlot[d][e].slot] = domain_cfg[d].entry[e].enable;
         end
       end
     end
@@ -197,7 +215,8 @@ module bdt_top
     .NUM_PROGRESSIVE(NUM_PROGRESSIVE),
     .PROGRESSIVE_MAP(PROGRESSIVE_MAP),
     .PROGRESSIVE_EN (PROGRESSIVE_EN),
-    .RESET_WEIGHT   (ResetWeight)
+    .RESET_WEIGHT   (ResetWeight),
+    .RESET_ENABLE   (ResetEnable)
   ) u_avail (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -210,6 +229,7 @@ module bdt_top
     .in_flight_i   (in_flight),
     .sub_count_i   (sub_count),
     .weight_i      (active_weight),
+    .enable_i      (active_enable),
     .req_o         (req),
     .module_off_o  (module_off),
     .clk_en_o      (clk_en_o),
@@ -268,13 +288,17 @@ module bdt_top
   domain_cfg_t [NUM_DOMAINS-1:0]                 charged_cfg;
   logic        [NUM_MODULES-1:0]                 bypass_hint;
 
-  // The engine charges every entry of a progressive module its effective
-  // weight. The table is constant, so this is wiring.
+  // The engine sees every entry of a progressive module with its effective
+  // enable and weight. The table is constant, so this is wiring. An enable
+  // that changes here outside a commit makes the domain's queue skip one
+  // cycle, as a swap does, and the module is then neither registered nor in
+  // flight.
   always_comb begin
     charged_cfg = domain_cfg;
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
         if (ProgSlot[d][e].valid) begin
+          charged_cfg[d].entry[e].enable = effective[ProgSlot[d][e].row].enable[ProgSlot[d][e].slot];
           charged_cfg[d].entry[e].weight = effective[ProgSlot[d][e].row].weight[ProgSlot[d][e].slot];
         end
       end
@@ -400,7 +424,7 @@ module bdt_top
     for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry
       if (ProgSlot[d][e].valid) begin : g_progressive
         `BDT_ASSERT(EffectiveWeightWithinBudgets,
-                    !domain_cfg[d].entry[e].enable
+                    !charged_cfg[d].entry[e].enable
                     || (!over_budget(charged_cfg[d].entry[e].weight, domain_cfg[d].normal)
                         && !over_budget(charged_cfg[d].entry[e].weight, domain_cfg[d].fallback)))
       end

@@ -89,6 +89,7 @@ module bdt_formal_dut
     .in_flight_i  (in_flight_o),
     .sub_count_i  (sub_count_i),
     .weight_i     ('0),
+    .enable_i     ('0),
     .req_o        (req_o),
     .module_off_o (module_off_o),
     .clk_en_o     (clk_en_o),

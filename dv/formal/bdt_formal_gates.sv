@@ -77,6 +77,7 @@ module bdt_formal_gates
     .in_flight_i  (in_flight_i),
     .sub_count_i  (GatesMap[0].sub_count),
     .weight_i     ('0),
+    .enable_i     ('0),
     .req_o        (req),
     .module_off_o (module_off),
     .clk_en_o     (clk_en),

@@ -67,6 +67,7 @@ module bdt_avail_tb
     .in_flight_i (in_flight),
     .sub_count_i (sub_count),
     .weight_i    ('0),
+    .enable_i    ('0),
     .req_o       (req),
     .module_off_o(module_off),
     .clk_en_o    (clk_en),
