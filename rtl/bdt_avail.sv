@@ -97,6 +97,8 @@ module bdt_avail
       localparam int unsigned SubCount = int'(PROGRESSIVE_MAP[Row].sub_count);
 
       logic          at_rest;
+      logic          on_idle;
+      logic          load;
       sub_count_t    count;
       prog_weights_t weight_q;
       prog_enables_t enable_q;
@@ -106,6 +108,12 @@ module bdt_avail
       // the module: OFF, nothing registered or in flight, and no hint.
       assign at_rest = module_off_o[m] && !req_o[m].valid && !in_flight_i[m] && !hint_i[m];
 
+      // It is also loaded while ON with nothing registered or in flight, so
+      // a module that never comes to rest cannot hold an old pair. A hint
+      // needs no exclusion here, because the bypass takes only OFF modules.
+      assign on_idle = available_o[m] && !req_o[m].valid && !in_flight_i[m];
+      assign load    = at_rest || on_idle;
+
       bdt_prog_seq #(
         .SUB_COUNT(SubCount)
       ) u_sequencer (
@@ -113,6 +121,7 @@ module bdt_avail
         .rst_ni      (rst_ni),
         .count_i     (sub_count_i[Row]),
         .load_i      (at_rest),
+        .load_full_i (on_idle),
         .step_up_i   (grant_i[m] && grant_on_i[m]),
         .step_down_i (grant_i[m] && !grant_on_i[m]),
         .sub_clk_en_o(sub_clk_en_o[Row]),
@@ -132,11 +141,11 @@ module bdt_avail
           enable_q  <= RESET_ENABLE[Row];
           changed_q <= 1'b0;
         end else begin
-          if (at_rest) begin
+          if (load) begin
             weight_q <= weight_i[Row];
             enable_q <= enable_i[Row];
           end
-          changed_q <= at_rest && (weight_i[Row] != weight_q);
+          changed_q <= load && (weight_i[Row] != weight_q);
         end
       end
 
@@ -163,10 +172,10 @@ module bdt_avail
         end
       end
 
-      // The pair and rest flag of the cycle before, kept in registers because
+      // The pair and load flag of the cycle before, kept in registers because
       // $past read a wrong value in the first cycle after reset here.
       prog_effective_t pair_before_q;
-      logic            rest_before_q;
+      logic            load_before_q;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -175,10 +184,10 @@ module bdt_avail
             count:  sub_count_t'(SubCount),
             weight: RESET_WEIGHT[Row]
           };
-          rest_before_q <= 1'b0;
+          load_before_q <= 1'b0;
         end else begin
           pair_before_q <= effective_o[Row];
-          rest_before_q <= at_rest;
+          load_before_q <= load;
         end
       end
 `endif
@@ -187,7 +196,7 @@ module bdt_avail
       `BDT_ASSERT(AvailableNeedsEverySubClock,
                   available_o[m] |-> &sub_clk_en_o[Row][SubCount-1:0])
       `BDT_ASSERT(AvailableAfterSettle, $rose(available_o[m]) |-> settled_q >= settle_min)
-      `BDT_ASSERT(PairLoadsOnlyAtRest, effective_o[Row] == pair_before_q || rest_before_q)
+      `BDT_ASSERT(PairLoadsOnlyWhenIdle, effective_o[Row] == pair_before_q || load_before_q)
       `BDT_ASSERT(PairHeldThroughStep, !grant_i[m] || effective_o[Row] == pair_before_q)
       `BDT_ASSERT(PairChangeFlagged,
                   pair_changed_o[m] == (effective_o[Row].weight != pair_before_q.weight))
