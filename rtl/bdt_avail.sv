@@ -9,7 +9,8 @@ module bdt_avail
   parameter int unsigned         NUM_PROGRESSIVE = DefaultNumProgressive,
   parameter progressive_map_t    PROGRESSIVE_MAP = DefaultProgressiveMap,
   parameter bit                  PROGRESSIVE_EN  = 1'b1,
-  // Effective weights and enables of each row after reset
+  // Effective pair of each row after reset
+  parameter sub_count_array_t    RESET_COUNT     = progressive_counts(PROGRESSIVE_MAP),
   parameter prog_weights_array_t RESET_WEIGHT    = '0,
   parameter prog_enables_array_t RESET_ENABLE    = '0
 ) (
@@ -94,7 +95,8 @@ module bdt_avail
     logic completes;
 
     if (Row < MaxProgressive) begin : g_sequenced
-      localparam int unsigned SubCount = int'(PROGRESSIVE_MAP[Row].sub_count);
+      localparam int unsigned SubCount   = int'(PROGRESSIVE_MAP[Row].sub_count);
+      localparam int unsigned ResetCount = int'(RESET_COUNT[Row]);
 
       logic          at_rest;
       logic          on_idle;
@@ -115,7 +117,8 @@ module bdt_avail
       assign load    = at_rest || on_idle;
 
       bdt_prog_seq #(
-        .SUB_COUNT(SubCount)
+        .SUB_COUNT  (SubCount),
+        .RESET_COUNT(ResetCount)
       ) u_sequencer (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
@@ -181,7 +184,7 @@ module bdt_avail
         if (!rst_ni) begin
           pair_before_q <= '{
             enable: RESET_ENABLE[Row],
-            count:  sub_count_t'(SubCount),
+            count:  sub_count_t'(ResetCount),
             weight: RESET_WEIGHT[Row]
           };
           load_before_q <= 1'b0;

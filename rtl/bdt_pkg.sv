@@ -589,6 +589,13 @@ package bdt_pkg;
     return cfg;
   endfunction
 
+  // Wired count of each row of a progressive map
+  function automatic sub_count_array_t progressive_counts(input progressive_map_t progressive_map);
+    sub_count_array_t counts;
+    for (int unsigned r = 0; r < MaxProgressive; r++) counts[r] = progressive_map[r].sub_count;
+    return counts;
+  endfunction
+
   // Entries whose weight is the effective weight of a used progressive row.
   // A module's slots number its domains in ascending order.
   function automatic prog_slot_table_t progressive_slots(

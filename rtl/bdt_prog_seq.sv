@@ -5,7 +5,9 @@
 module bdt_prog_seq
   import bdt_pkg::*;
 #(
-  parameter int unsigned SUB_COUNT = 2
+  parameter int unsigned SUB_COUNT   = 2,
+  // Effective count after reset
+  parameter int unsigned RESET_COUNT = SUB_COUNT
 ) (
   input  logic                     clk_i,
   // Assertions sample the reset in their disable condition
@@ -27,6 +29,7 @@ module bdt_prog_seq
   `include "bdt_assert.svh"
 
   `BDT_ASSERT_INIT(SubCountFits, SUB_COUNT >= 2 && SUB_COUNT <= MaxSubEntries)
+  `BDT_ASSERT_INIT(ResetCountFits, RESET_COUNT >= 1 && RESET_COUNT <= SUB_COUNT)
 
   typedef logic [SUB_COUNT-1:0] sub_mask_t;
 
@@ -84,7 +87,7 @@ module bdt_prog_seq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      count_q      <= sub_count_t'(SUB_COUNT);
+      count_q      <= sub_count_t'(RESET_COUNT);
       on_q         <= '0;
       sub_clk_en_q <= '0;
     end else begin

@@ -215,6 +215,7 @@ module bdt_top
     .NUM_PROGRESSIVE(NUM_PROGRESSIVE),
     .PROGRESSIVE_MAP(PROGRESSIVE_MAP),
     .PROGRESSIVE_EN (PROGRESSIVE_EN),
+    .RESET_COUNT    (RESET_CONFIG.sub_count),
     .RESET_WEIGHT   (ResetWeight),
     .RESET_ENABLE   (ResetEnable)
   ) u_avail (
