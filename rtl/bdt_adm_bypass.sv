@@ -17,7 +17,9 @@ module bdt_adm_bypass
     // Only the weights and the normal budgets are used here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  domain_cfg_t [NUM_DOMAINS-1:0]                  domain_cfg_i,
+    input  domain_cfg_t [NUM_DOMAINS-1:0]                  active_cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        [NUM_MODULES-1:0]                  pair_changed_i,
     input  logic        [NUM_DOMAINS-1:0][NUM_ENTRIES-1:0] candidate_i,
     input  logic        [NUM_DOMAINS-1:0]                  frozen_i,
     input  logic        [NUM_DOMAINS-1:0]                  fallback_i,
@@ -42,8 +44,16 @@ module bdt_adm_bypass
   // ==========================================================================
 
   // Computed one cycle ahead and cleared under the hold, so after a swap
-  // the bypass waits for bits taken under the new set.
-  logic [NUM_DOMAINS-1:0][NUM_ENTRIES-1:0] fit_q, fit_d;
+  // the bypass waits for bits taken under the new set. A second bit is taken
+  // under the active enables and weights, which a module at rest loads into
+  // its effective pair at the end of the cycle. It is used in the cycle
+  // after a load that changed the pair, selected by a registered flag, so
+  // the bypass is never refused for a stale bit and the hint path is
+  // unchanged.
+  logic [NUM_DOMAINS-1:0][NUM_ENTRIES-1:0] fit_in_force_q, fit_in_force_d;
+  logic [NUM_DOMAINS-1:0][NUM_ENTRIES-1:0] fit_active_q, fit_active_d;
+  logic [NUM_DOMAINS-1:0][NUM_ENTRIES-1:0] active_candidate;
+  logic [NUM_DOMAINS-1:0][NUM_ENTRIES-1:0] fit;
 
   // w + SU <= window_up with SU = max(0, h + maxE) splits into w <= window_up
   // and w + h + maxE <= window_up, the second taking the step h of this
@@ -51,29 +61,54 @@ module bdt_adm_bypass
   // w + h + minE >= -window_down, because w >= 0 covers the empty suffix.
   // It can fail after a fallback set with a larger window_down has left a
   // deep history, which the scan refuses as well.
-  always_comb begin
+  function automatic logic entry_fits(input logic candidate, input weight_t entry_weight,
+                                      input int unsigned d);
     sum_t weight;
     sum_t window_room;
     sum_t window_floor;
+    weight       = sum_t'(entry_weight);
+    window_room  = sum_t'(domain_cfg_i[d].normal.window_up) - max_suffix_i[d] - weight;
+    window_floor = sum_t'(domain_cfg_i[d].normal.window_down) + min_suffix_i[d] + weight;
+    return candidate && !frozen_i[d] && !fallback_i[d] && !hold_i
+        && (weight <= sum_t'(domain_cfg_i[d].normal.up))
+        && (weight <= sum_t'(domain_cfg_i[d].normal.window_up))
+        && (window_room - step_pair_i[d][0] - step_pair_i[d][1] >= sum_t'(0))
+        && (window_floor + step_pair_i[d][0] + step_pair_i[d][1] >= sum_t'(0));
+  endfunction
+
+  always_comb begin
+    active_candidate = '0;
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
-        weight = sum_t'(domain_cfg_i[d].entry[e].weight);
-        window_room = sum_t'(domain_cfg_i[d].normal.window_up) - max_suffix_i[d] - weight;
-        window_floor = sum_t'(domain_cfg_i[d].normal.window_down) + min_suffix_i[d] + weight;
-        fit_d[d][e] = candidate_i[d][e] && !frozen_i[d] && !fallback_i[d] && !hold_i
-                   && (weight <= sum_t'(domain_cfg_i[d].normal.up))
-                   && (weight <= sum_t'(domain_cfg_i[d].normal.window_up))
-                   && (window_room - step_pair_i[d][0] - step_pair_i[d][1] >= sum_t'(0))
-                   && (window_floor + step_pair_i[d][0] + step_pair_i[d][1] >= sum_t'(0));
+        if (FLOORPLAN[d][e].valid && int'(FLOORPLAN[d][e].module_id) < NUM_MODULES) begin
+          active_candidate[d][e] = active_cfg_i[d].entry[e].enable;
+        end
+        fit_in_force_d[d][e] = entry_fits(candidate_i[d][e], domain_cfg_i[d].entry[e].weight, d);
+        fit_active_d[d][e] = entry_fits(active_candidate[d][e], active_cfg_i[d].entry[e].weight, d);
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      fit_q <= '0;
+      fit_in_force_q <= '0;
+      fit_active_q   <= '0;
     end else begin
-      fit_q <= fit_d;
+      fit_in_force_q <= fit_in_force_d;
+      fit_active_q   <= fit_active_d;
+    end
+  end
+
+  // Bit taken under the pair in force in this cycle
+  always_comb begin
+    fit = fit_in_force_q;
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        if (FLOORPLAN[d][e].valid && int'(FLOORPLAN[d][e].module_id) < NUM_MODULES
+            && pair_changed_i[int'(FLOORPLAN[d][e].module_id)]) begin
+          fit[d][e] = fit_active_q[d][e];
+        end
+      end
     end
   end
 
@@ -95,7 +130,7 @@ module bdt_adm_bypass
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
         if (FLOORPLAN[d][e].valid && int'(FLOORPLAN[d][e].module_id) < NUM_MODULES) begin
-          closed[int'(FLOORPLAN[d][e].module_id)] |= candidate_i[d][e] && !(fit_q[d][e] && domain_open[d]);
+          closed[int'(FLOORPLAN[d][e].module_id)] |= candidate_i[d][e] && !(fit[d][e] && domain_open[d]);
         end
       end
     end
@@ -156,7 +191,8 @@ module bdt_adm_bypass
 
   `BDT_ASSERT(NoBypassWhileHold, !hold_i || module_bypass == '0)
   `BDT_ASSERT(BypassOnlyOff, (module_bypass & ~(module_off_i & hint_i)) == '0)
-  `BDT_ASSERT(FitClearedUnderHold, !$past(hold_i) || fit_q == '0)
+  `BDT_ASSERT(FitClearedUnderHold,
+              !$past(hold_i) || (fit_in_force_q == '0 && fit_active_q == '0))
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : gen_domain_check
     `BDT_ASSERT(OneBypassPerDomain, $onehot0(bypass_o[d]))

@@ -19,6 +19,10 @@ module bdt_admission
     input  logic                                          rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     input  domain_cfg_t [NUM_DOMAINS-1:0]                 domain_cfg_i,
+    // Active set and the modules whose weights or enables in domain_cfg_i
+    // were loaded from it at the end of the last cycle, for the bypass
+    input  domain_cfg_t [NUM_DOMAINS-1:0]                 active_cfg_i,
+    input  logic        [NUM_MODULES-1:0]                 pair_changed_i,
     input  age_t                                          aging_threshold_i,
     input  request_t    [NUM_MODULES-1:0]                 req_i,
     input  logic        [NUM_MODULES-1:0]                 module_off_i,
@@ -305,6 +309,8 @@ module bdt_admission
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .domain_cfg_i      (domain_cfg_i),
+      .active_cfg_i      (active_cfg_i),
+      .pair_changed_i    (pair_changed_i),
       .candidate_i       (candidate),
       .frozen_i          (frozen_q),
       .fallback_i        (fallback_q),

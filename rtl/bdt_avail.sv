@@ -134,10 +134,9 @@ module bdt_avail
         .count_o     (count)
       );
 
-      // Effective weights and enables, loaded with the count. The fit bits
-      // of the bypass are registered a cycle ahead, so a weight change blocks
-      // the bypass for one cycle. An enable change needs no block, because a
-      // fit bit taken while the entry was disabled is clear.
+      // Effective weights and enables, loaded with the count. A change is
+      // flagged for one cycle, in which the bypass uses its fit bits taken
+      // under the active set.
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           weight_q  <= RESET_WEIGHT[Row];
@@ -148,7 +147,7 @@ module bdt_avail
             weight_q <= weight_i[Row];
             enable_q <= enable_i[Row];
           end
-          changed_q <= load && (weight_i[Row] != weight_q);
+          changed_q <= load && (weight_i[Row] != weight_q || enable_i[Row] != enable_q);
         end
       end
 
@@ -202,7 +201,8 @@ module bdt_avail
       `BDT_ASSERT(PairLoadsOnlyWhenIdle, effective_o[Row] == pair_before_q || load_before_q)
       `BDT_ASSERT(PairHeldThroughStep, !grant_i[m] || effective_o[Row] == pair_before_q)
       `BDT_ASSERT(PairChangeFlagged,
-                  pair_changed_o[m] == (effective_o[Row].weight != pair_before_q.weight))
+                  pair_changed_o[m] == (effective_o[Row].weight != pair_before_q.weight
+                                        || effective_o[Row].enable != pair_before_q.enable))
       `BDT_COVER(PairChangedAtRest, pair_changed_o[m])
       `BDT_COVER(HintedAtRestWithNewPair,
                  module_off_o[m] && hint_i[m] && !req_o[m].valid && weight_i[Row] != weight_q)

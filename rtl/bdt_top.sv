@@ -287,7 +287,6 @@ module bdt_top
   sum_t        [NUM_DOMAINS-1:0]                 step;
   logic        [NUM_DOMAINS-1:0][EntryIdWidth:0] denied;
   domain_cfg_t [NUM_DOMAINS-1:0]                 charged_cfg;
-  logic        [NUM_MODULES-1:0]                 bypass_hint;
 
   // The engine sees every entry of a progressive module with its effective
   // enable and weight. The table is constant, so this is wiring. An enable
@@ -306,9 +305,6 @@ module bdt_top
     end
   end
 
-  // A fit bit taken under weights that changed since may not admit a bypass.
-  assign bypass_hint = hint & ~pair_changed;
-
   bdt_admission #(
     .NUM_MODULES     (NUM_MODULES),
     .NUM_DOMAINS     (NUM_DOMAINS),
@@ -319,10 +315,12 @@ module bdt_top
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
     .domain_cfg_i     (charged_cfg),
+    .active_cfg_i     (domain_cfg),
+    .pair_changed_i   (pair_changed),
     .aging_threshold_i(global_cfg.aging_threshold),
     .req_i            (req),
     .module_off_i     (module_off),
-    .bypass_hint_i    (bypass_hint),
+    .bypass_hint_i    (hint),
     .freeze_i         (freeze),
     .fallback_i       (fallback),
     .hold_i           (hold),

@@ -54,6 +54,8 @@ module bdt_formal_dut
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
     .domain_cfg_i      (domain_cfg_i),
+    .active_cfg_i      (domain_cfg_i),
+    .pair_changed_i    ('0),
     .aging_threshold_i (aging_threshold_i),
     .req_i             (req_o),
     .module_off_i      (module_off_o),

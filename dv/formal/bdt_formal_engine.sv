@@ -58,6 +58,8 @@ module bdt_formal_engine
 
   bdt_formal_cfg_check u_cfg_check (
     .domain_cfg_i (domain_cfg),
+    .active_cfg_i (domain_cfg),
+    .pair_changed_i('0),
     .weights_ok_o (weights_ok),
     .modules_ok_o (modules_ok),
     .orders_ok_o  (orders_ok),

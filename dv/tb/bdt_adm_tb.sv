@@ -60,6 +60,8 @@ module bdt_adm_tb;
     .clk_i            (clk),
     .rst_ni           (rst_n),
     .domain_cfg_i     (domain_cfg),
+    .active_cfg_i     (domain_cfg),
+    .pair_changed_i   ('0),
     .aging_threshold_i(aging_threshold),
     .req_i            (req),
     .module_off_i     (module_off),
