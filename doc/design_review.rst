@@ -235,9 +235,10 @@ The table lists the cases found by reading the plan a second time.
        the fit bits charge every step of the module its effective weights,
        and a module whose weights changed in the cycle before is not
        bypassed. The register unit exposes the pairs (interface, Sections
-       10.1, 10.8 and 7.11).
+       10.1, 10.8 and 7.11). Findings F1, F2 and F4 of Section 5 changed
+       this fix.
      - top / r2_commit_during_walk and top / r2_registered_request, written
-       against the interface; assertions ``PairLoadsOnlyAtRest``,
+       against the interface; assertions ``PairLoadsOnlyWhenIdle``,
        ``PairHeldThroughStep`` and ``PairChangeFlagged`` of ``bdt_avail``
        and ``CountLoadsOnlyWhenEmpty`` and ``CountHeldUnlessLoaded`` of
        ``bdt_prog_seq``; top / cfg_sub_count_commit and top_prog /
@@ -315,3 +316,77 @@ same review as the findings above.
        adm_formal / l2_frozen_neighbour, formal_sim / props,
        formal_sim / shared_case, top_cfg / v1_alternate_acceptance and the
        formal task latency_case
+
+5. Review of the effective pair
+===============================
+
+The specification of the effective pair was read again against the
+requirements. The table lists the findings. F1 was worked with concrete
+weights and the others from the rules.
+
+.. list-table:: Effective-pair findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - F1
+     - An L2 bank in domains A and B walked up at count 2 with entry A
+       enabled at weight 10 and entry B disabled, and is ON. A commit
+       enables B at weight 10. Code 7 sees weight 0 in B and passes, the
+       enables act from the swap and the weights only at rest, so the first
+       OFF step switches 10 units in B at a charge of 0. With an OFF step of
+       16 by another module in the same cycle, the real step in B is 26
+       against a budget of 16.
+     - high
+     - The entry enables are part of the pair, loaded with the count and
+       weights and used by the engine as candidates. Code 7 checks the
+       effective weight where the effective enable is set and the active
+       weight where the active enable is set. ``EFFECTIVE``\ *r* reads the
+       enables in bits [27:24] (interface, Sections 10.1, 10.8, 11.2.6 and
+       11.4).
+     - assertion ``EffectiveWeightWithinBudgets`` at the top level, under
+       every top-level test; no directed test of the case yet
+   * - F2
+     - A bank ON at an old pair that is accessed in every cycle, or woken
+       again by its wake latch before it reaches rest, keeps the old pair
+       without bound, and code 7 rejects every lower budget without bound.
+     - medium
+     - The pair is also loaded at the end of a cycle in which the module is
+       ON with no request registered and nothing in flight, and the position
+       is set to the new count. Every sub-entry stays on (interface,
+       Sections 10.1 to 10.3).
+     - assertions ``FullLoadOnlyWhenFull``, ``FullLoadKeepsSubClocks``,
+       ``OneStepPerGrant`` and ``HoldWithoutStep`` of ``bdt_prog_seq`` and
+       ``PairLoadsOnlyWhenIdle`` of ``bdt_avail``, under top_prog / random
+       and l5_commit_count; no directed test of the case yet
+   * - F4
+     - A hint in the cycle after a load that changed the pair is refused by
+       the bypass and takes the request path, so ``clk_en_o`` rises three
+       cycles after the hint in an idle domain, at a time unrelated to a
+       commit.
+     - medium
+     - Each entry registers a second fit bit under its active enable and
+       weight, and a registered flag per module selects it in the cycle
+       after a changed pair. The bypass block is removed (interface,
+       Sections 7.11 and 10.7).
+     - top / hint_wake_latency; the cycle after a load is not aimed at by a
+       directed test yet
+   * - F5
+     - ``RESET_CONFIG`` with a count of 1 and a weight of 12 in a row of
+       six sub-entries passes Section 11.4, yet the pair reset to count 6
+       with weight 12.
+     - medium
+     - The pair resets to the count, enables and weights of
+       ``RESET_CONFIG`` (interface, Sections 10.1, 10.9 and 11.2.6).
+     - elaboration check ``ResetCountFits`` of ``bdt_prog_seq``; no build
+       with a reset count below the wired count yet
+   * - F6
+     - Section 7.11 named the wrong cycle as the one in which the bypass
+       was blocked.
+     - low
+     - Moot, because the block is removed by F4.
+     - none needed

@@ -533,7 +533,9 @@ PARKING, so ``available_o`` is already low when it is registered. A request carr
 --------------------------------
 
 Entry *e* of domain *d* is a candidate when the floorplan holds a module there
-and the entry's enable bit is set. A module's enabled domains are the domains
+and the entry's enable bit is set. The enable bit of an entry of a
+progressive module of the full build is its effective enable (Section 10.1),
+and that of every other entry is the one in the active set. A module's enabled domains are the domains
 in which its entry is enabled. A candidate is **pending** in cycle *t* when its
 module has a request in ``req(t)`` and is not in flight in *t*.
 
@@ -725,12 +727,14 @@ enabled domains is accepted in all of them in cycle *t*, as if by S1. S2 grants 
 The fit bits are computed from registered state one cycle ahead, so the path
 from ``hint_i`` is a few gates to the accept register.
 
-A progressive module whose effective weights changed at the end of cycle
-*t* - 1 (Section 10.1) does not qualify in *t*, because its fit bits were
-computed under the old weights. Its hint then acts as a wake and the module
-is requested through the request register. The weights change only when a
-module at rest takes weights that a commit changed, so the wake latency of
-Section 13 holds in every cycle but the one after such a change.
+A progressive module of the full build can load a new effective pair at the
+end of cycle *t* - 1 (Section 10.1), so each of its entries registers a
+second fit bit in *t* - 1, computed in the same way with the entry's enable
+and weight in the active set of *t* - 1, which are the ones the module loads.
+In cycle *t* the entry uses the second bit when the module's pair changed at
+the end of *t* - 1 and the first bit otherwise. The selection is a registered
+flag per module, so the path from ``hint_i`` is unchanged, and the bypass
+qualifies a module under the pair in force in *t* in every cycle.
 
 7.12 Grant latency
 ------------------
@@ -1174,15 +1178,17 @@ formal build has one used row, module 7 with three sub-entries.
 
 The number of steps of a module is the sub-entry count of its row in the
 active configuration (``config_t.sub_count``), which the configuration unit
-passes to the sequencer as ``sub_count_i``. It is *P* after reset. A commit
+passes to the sequencer as ``sub_count_i``. After reset it is
+``RESET_CONFIG.sub_count[r]``, which Section 11.4 allows anywhere in 1 to *P*
+and which the default sets to *P*. A commit
 is rejected when the count of a used row lies outside 1 to *P*
 (Section 11.4), and the sequencer asserts that the input of every used row
 lies in that range.
 
 Each progressive module walks at its own **effective pair**: an effective
-count *c* and an effective weight in each domain of the module. The domains
-of a module are numbered by slot *k* = 0 to 3 in ascending domain order, as
-the floorplan places them. The table gives the pair of row *r*.
+count *c* and an effective enable and weight in each domain of the module.
+The domains of a module are numbered by slot *k* = 0 to 3 in ascending domain
+order, as the floorplan places them. The table gives the pair of row *r*.
 
 .. list-table:: Effective pair of a progressive row
    :header-rows: 1
@@ -1197,25 +1203,43 @@ the floorplan places them. The table gives the pair of row *r*.
      - 0 to 31
      - The weight of the module's entry in its *k*-th domain, 0 for *k* at or
        above the module's number of domains
+   * - enable of slot *k*
+     - 0 or 1
+     - The enable bit of the module's entry in its *k*-th domain, 0 for *k* at
+       or above the module's number of domains
 
 The module is **at rest** in cycle *t* when it is OFF (so at position 0),
 ``req(t)`` holds no request of it, it is not in flight in *t* and
-``hint(t)`` (Section 8) does not hold. At the end of every cycle in which the
-module is at rest, the whole pair takes the values of the active set of that
-cycle. In every other cycle the pair is held. After reset the pair holds
-*c* = *P* and the weights of ``RESET_CONFIG``.
+``hint(t)`` (Section 8) does not hold. The module is **idle on** in cycle *t*
+when it is ON, ``req(t)`` holds no request of it and it is not in flight in
+*t*. At the end of every cycle in which the module is at rest or idle on, the
+whole pair takes the values of the active set of that cycle, and a load while
+idle on also sets the position to the new count (Section 10.2). In every
+other cycle the pair is held. After reset the pair holds the count
+``RESET_CONFIG.sub_count[r]`` and the enables and weights of the module's
+entries in ``RESET_CONFIG``.
 
 The load excludes every cycle in which the module could be accepted, because
 S1 accepts only a module with a request in ``req(t)`` and the bypass only a
-hinted one. A pair therefore never changes between the cycle that accepts a
-step and the S2 cycle that grants it, and a walk keeps one pair from its
-first step up to its last step down. A commit that changes the count or a
-weight of a module that is not at rest takes effect for that module at the
-end of its first cycle at rest after the swap cycle *s*, which is *s* + 1 at
+hinted OFF one. A hint needs no exclusion while the module is ON, because the
+bypass takes only OFF modules. A pair therefore never changes between the
+cycle that accepts a step and the S2 cycle that grants it. A walk up keeps one
+pair from its first step to its last, and so does a walk down.
+
+The load while idle on changes no output, because every sub-entry below *P*
+is on in ON whatever the count. It bounds the time for which a module keeps
+an old pair, since a module that is accessed in every cycle, or woken again
+by its wake latch before it reaches rest, still spends a cycle idle on once
+its walk up is complete and S2 has nothing of it in flight. A module that
+walked up at one pair can therefore walk down at a later one.
+
+A commit that changes the count, an enable or a weight of a module that is
+neither at rest nor idle on takes effect for that module at the end of its
+first cycle at rest or idle on after the swap cycle *s*, which is *s* + 1 at
 the earliest, because the active set changes only at the end of *s*. This
-includes an OFF module
-with a request registered across the swap, which makes its next walk at the
-old pair. Section 10.8 gives the weights that each step is charged.
+includes an OFF module with a request registered across the swap, which makes
+its next walk up at the old pair. Section 10.8 gives the weight that each
+step is charged.
 
 In a used row with *P* = 1, and in every used row of a build without the
 sequencer, the module gates as a single entry and its weights act from the
@@ -1240,9 +1264,10 @@ sub-entry *k* alone. The last step, *k* = *c* - 1, switches sub-entries
 *c* - 1 to *P* - 1 together. Steps 0 to *p* - 1 are on and the others are
 off. With *c* = *P* every step switches one sub-entry.
 
-The position changes only on a grant, by +1 on an ON grant and by -1 on an
-OFF grant. S2 grants a module at most once per cycle, so exactly one step
-changes per grant.
+The position changes on a grant, by +1 on an ON grant and by -1 on an OFF
+grant, and on a load of the pair while the module is idle on, which sets it
+to the new count. S2 grants a module at most once per cycle and never in a
+cycle in which its pair loads, so exactly one step changes per grant.
 
 The gating states of Section 5.1 keep their outputs. The table gives the
 positions that each state allows.
@@ -1294,7 +1319,8 @@ Section 7.7, the S2 grant of cycle *t*, ``wake(t)`` of Section 5.2 and
 * The wake latch is set in a cycle where ``wake(t)`` holds and the next state
   is OFF or PARKING, and cleared when the next state is WAKING or ON.
 * The effective pair, *c* included, is loaded as in Section 10.1, only at
-  the end of a cycle in which the module is at rest.
+  the end of a cycle in which the module is at rest or idle on. A load while
+  idle on sets *p* to the new *c*, and the module stays ON.
 
 A reversal therefore waits until the step in the old direction is neither
 registered nor in flight. Because request formation (Section 10.4) drops
@@ -1363,9 +1389,9 @@ changes at the start of the cycle after the grant or state change.
 The sub-clock enables of a row are high from bit 0 upward without a gap, and
 every bit below *P* is high while the module is ON, whatever its count. A
 lower count committed while the module is on does not strand an upper
-sub-entry, because the module keeps its old count until it is at rest and
-its walk down switches off every step that its walk up switched on (design
-review, finding L5).
+sub-entry, because the module keeps its old count through a walk and takes
+the new one only at rest, with every sub-entry off, or idle on, with every
+sub-entry on (design review, finding L5).
 
 An ON grant of step *k* in S2 cycle *g* raises the sub-clock enables of that
 step in *g* + 1, and an OFF grant of step *k* lowers them in *g* + 1. With
@@ -1456,16 +1482,16 @@ state. A wake is ``wake(t)`` or the wake latch.
 A progressive module can use the idle-domain bypass of Section 7.11 for its
 first step only. The bypass needs the module in OFF, so a hint can raise
 ``clk_en_o`` and the sub-clock enables of step 0 two cycles after the hint,
-as for any module, except in the cycle after its effective weights changed
-(Section 7.11). Every later step of the walk is requested through the
+as for any module, in every cycle including the one after its effective
+pair changed (Section 7.11). Every later step of the walk is requested through the
 request register. A hint in WAKING or PARKING acts only as a wake.
 
 10.8 Builds, weights and count changes
 --------------------------------------
 
 With ``PROGRESSIVE_EN`` = 0 the sequencer is removed and ``sub_count_i`` is
-ignored. A progressive module then gates as a single entry whose weight
-covers the whole module, and each of its sub-clock enables below *P* equals
+ignored. A progressive module then gates as a single entry whose enable and
+weight are those of the active set and cover the whole module, and each of its sub-clock enables below *P* equals
 its ``clk_en_o`` (Section 5.4).
 
 The default of ``RESET_CONFIG`` is ``default_config(FLOORPLAN,
@@ -1475,12 +1501,31 @@ L2 bank) and the whole-module weights (12) in the reduced build. The package
 constant ``DefaultConfig`` is the whole-module set.
 
 In the full build every step of a progressive module in a used row with *P*
-of 2 or more is charged, in each enabled domain of the module, the effective
-weight of that domain's slot (Section 10.1), and never the entry weight of
-the active set. This holds in every place that uses a weight: the checks of
+of 2 or more is charged, in each domain whose slot has its effective enable
+set, the effective weight of that slot (Section 10.1), and never the entry
+enable or weight of the active set. This holds in every place that uses a weight: the checks of
 S1 (Section 7.5), the exact S2 step and the window history (Section 7.6), the
 fit bits of the bypass (Section 7.11) and the telemetry of the step
-(Section 11.5). Every other entry is charged its weight in the active set.
+(Section 11.5), and the effective enables also decide the candidates and the
+classes of Section 7.3. Every other entry is charged its weight in the active
+set.
+
+The enables are part of the pair because a commit can enable a disabled entry
+of a module that is walking. With the enables taken from the active set, an
+L2 bank in domains A and B that walked up at count 2 with weights 10 and 0
+and entry B disabled becomes a shared module charged 0 in B when a commit
+enables B at weight 10. Its first OFF step switches sub-entries 1 to 5, 10
+units in B, at a charge of 0. With the enables in the pair, that step is
+charged under the set in which B was disabled, where the bank's draw in B is
+not counted by the budget, and the bank's next walk is charged under the new
+set. A rejection by the validator of every commit that changes the enable of
+an entry in use was the alternative. It was not taken, because software would
+then have to wait for every progressive module to come to rest before
+enabling or disabling one of its domains, while the pair needs only a
+4-bit field per row. An enable of the pair changes only at rest or idle on,
+so the module is neither registered nor in flight, and the domain's queue
+treats the change of its candidates as it treats a swap: the cycle after it
+accepts nothing by scan (Section 7.5).
 
 The weight committed with a count is the charge of every step at that count,
 and it must cover the largest of them, the last step, which switches
@@ -1494,31 +1539,44 @@ committed set, the real step of every grant, the number of sub-entries it
 switches times *u*, is at most the weight charged to it.
 
 For example, an L2 bank (*P* = 6) walks at *c* = 2 with a weight of 10 in
-each of its domains and is ON when a commit sets a count of 6 and a weight
-of 2. The bank keeps the pair (2, 10) after the swap. Its first OFF step
-switches sub-entries 1 to 5 and is charged 10, and its second switches
-sub-entry 0 and is charged 10. At the end of its first cycle at rest it
-loads (6, 2), and its next walk up makes six steps of one sub-entry, each
+each of its domains and is in PARKING at position 2, with its first OFF
+step registered, when a commit sets a count of 6 and a weight of 2. The bank
+keeps the pair (2, 10) after the swap. Its first OFF step switches
+sub-entries 1 to 5 and is charged 10, and its second switches sub-entry 0 and
+is charged 10. At the end of its first cycle at rest it loads (6, 2), and its next walk up makes six steps of one sub-entry, each
 charged 2 (design review, case R2). An OFF bank with an ON request
 registered across the swap makes its next walk at its old pair in the same
 way.
 
 The exact S2 step and the window history stay exact under this rule. A
 module accepted by S1 in cycle *t* - 1 had a request in ``req(t - 1)``, and
-one accepted by the bypass had ``hint(t - 1)``, so its pair is not loaded at
-the end of *t* - 1, and S2 in *t* charges the weight that S1 or the fit bit
-used. A fit bit is registered one cycle ahead of the bypass, so a module
-whose effective weights changed at the end of *t* - 1 does not qualify for
-the bypass in *t* (Section 7.11).
+one accepted by the bypass had ``hint(t - 1)`` while OFF, so its pair is not
+loaded at the end of *t* - 1, and S2 in *t* charges the weight that S1 or the
+fit bit used. The fit bit of a module whose pair changed at the end of
+*t* - 1 is the one taken under the active set of *t* - 1, which is its pair
+in *t* (Section 7.11).
 
 A walk at an old pair needs its old weights to fit the budgets that a later
 commit sets, or the module could never be admitted again and would stay in
 WAKING or PARKING. A commit is therefore rejected with code 7 when the
-effective weight of a progressive entry, or the active weight that the
-module can still load before the swap, exceeds a budget of the new set
-(Section 11.4). To lower both the weights of a progressive module and the
-budgets below its old weights, software commits the weights first and the
-budgets once the effective registers show the new weights.
+effective weight of a progressive entry whose effective enable is set, or the
+active weight of an entry enabled in the active set, which the module can
+still load before the swap, exceeds a budget of the new set (Section 11.4).
+Because every module loads the active pair at rest or idle on, a module that
+is not stuck takes the new pair within one walk, and code 7 cannot reject a
+lower budget for longer than that.
+
+Software can read the effective pairs in the ``EFFECTIVE`` registers
+(Section 11.2.6). To lower the budgets of a domain below a weight in use, it
+proceeds as follows.
+
+1. Commit the new weights, enables and counts with the old budgets.
+2. Read ``EFFECTIVE``\ *r* of every progressive row with an entry in the
+   domain until its weights and enables equal the committed ones.
+3. Commit the lower budgets.
+
+A commit in step 3 that still finds an old weight is rejected with code 7 and
+changes nothing, so software can repeat steps 2 and 3.
 
 The availability interface gives the effective pairs on its output
 ``effective_o``, one ``prog_effective_t`` per row of the progressive map
@@ -1534,7 +1592,8 @@ every module.
 ----------
 
 While ``rst_ni`` is low every progressive module is OFF at position 0 with
-*c* = *P* and the weights of ``RESET_CONFIG`` as its effective pair, its
+*c* = ``RESET_CONFIG.sub_count[r]`` and the enables and weights of its
+entries in ``RESET_CONFIG`` as its effective pair, its
 sub-clock enables are low, its settle count and wake latch are clear and it
 has no request.
 
@@ -1675,7 +1734,7 @@ of 1 clears a flag, a write of 0 has no effect).
    * - 0x080 + 4 x *r*, *r* = 0 to 7
      - ``EFFECTIVE0`` to ``EFFECTIVE7``
      - RO
-     - Effective count and weights of progressive row *r* (Section 11.2.6)
+     - Effective count, enables and weights of progressive row *r* (Section 11.2.6)
    * - 0x400 + 0x40 x *d* + 0x00 to 0x20
      - ``DOMAIN_SHADOW`` block of domain *d*
      - RW
@@ -2106,18 +2165,18 @@ outside 1 to *P*\ :sub:`r` is found by the commit (code 6).
 
 The active counts go to the progressive sequencer. They change with the rest
 of the active set at the end of the swap cycle *s* (Section 11.4). A new
-count, and a new weight of a progressive entry, takes effect for a module
-only at the end of a cycle in which it is at rest. A module that is not at
-rest keeps its effective pair until its walk ends (Section 10.1).
+count, and a new enable or weight of a progressive entry, takes effect for a
+module only at the end of a cycle in which it is at rest or idle on. A module
+that is walking keeps its effective pair until its walk ends (Section 10.1).
 
 11.2.6 Effective counts and weights
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``EFFECTIVE``\ *r* reads the count *c* and the per-domain weights at which
-the module of progressive row *r* walks (Section 10.1), as the sequencer
-holds them in the cycle of the read. The register lets software see when a
-committed count or weight has reached a module that was not fully off at
-the swap.
+``EFFECTIVE``\ *r* reads the count *c* and the per-domain enables and
+weights at which the module of progressive row *r* walks (Section 10.1), as
+the sequencer holds them in the cycle of the read. The register lets software
+see when a committed count, enable or weight has reached a module that was
+not at rest at the swap (Section 10.8).
 
 .. list-table:: ``EFFECTIVE``\ *r* fields
    :header-rows: 1
@@ -2132,10 +2191,14 @@ the swap.
      - Weight charged to each step in the *j*-th of the module's domains, counted in ascending domain number (Section 2.1); 0 for *j* at or above the module's number of domains
    * - [23:20]
      - ``COUNT``
-     - *P*\ :sub:`r`
+     - ``RESET_CONFIG.sub_count[r]``
      - Effective count *c*
+   * - [24 + *j*], *j* = 0 to 3
+     - ``ENABLE``\ *j*
+     - entry enable in ``RESET_CONFIG``
+     - Effective enable of the module's entry in its *j*-th domain; 0 for *j* at or above the module's number of domains
 
-Bits [31:24] are reserved. The words of an unused row (Section 11.2.5), of a
+Bits [31:28] are reserved. The words of an unused row (Section 11.2.5), of a
 row at or above ``NUM_PROGRESSIVE`` and of every row in a build without the
 progressive sequencer read as zero. The addresses stay mapped for all eight
 rows.
@@ -2221,23 +2284,24 @@ set.
      - The sub-entry count of every used progressive row *r* lies in 1 to *P*\ :sub:`r`
      - Row *r*
    * - 7
-     - No enabled entry of a progressive module has an effective weight, or a weight in the active set, above any budget of its domain's normal or fallback set
+     - No entry of a progressive module has an effective weight with its effective enable set, or a weight in the active set with its enable set there, above any budget of its domain's normal or fallback set
      - Entry *e*
 
 The reported failure is the first in this order: domain 0 to
 ``NUM_DOMAINS`` - 1, and within a domain code 2, then code 3, then code 4,
 then code 7, each at its lowest failing position or entry; after every
 domain, code 5 at the lowest failing module, and then code 6 at the lowest
-failing row. Disabled entries and the weights of entries without a module
-are not checked. No rule relates the budgets to each other.
+failing row. Codes 3 and 4 skip disabled entries, and no code checks the
+weights of entries without a module. No rule relates the budgets to each other.
 
 Code 7 applies to the entries of the modules of used rows in the full build
-(Section 10.1), and the budgets it uses are those of the shadow set. The
-effective weight of a row is the one in the slot of domain *d*, read in the
-first check stage of domain *d*, and the active weight is that of the same
-entry in the active set, whether or not the entry is enabled there. Between
-that stage and the swap an effective weight can change only by a load from
-the active set, which holds still while ``BUSY`` is set, so every weight that
+(Section 10.1), whether or not the entry is enabled in the shadow set, and
+the budgets it uses are those of the shadow set. The effective enable and
+weight of a row are the ones in the slot of domain *d*, read in the first
+check stage of domain *d*, and the active enable and weight are those of the
+same entry in the active set. Between that stage and the swap an effective
+enable or weight can change only by a load from the active set, which holds
+still while ``BUSY`` is set, so every weight that
 a module can walk at after the swap has been checked. The rule keeps every
 walk at an old pair admissible under the new budgets (Section 10.8).
 
@@ -2263,7 +2327,7 @@ A commit runs through the cycles below, with *c* the access phase of the
    * - *s*
      - Swap cycle: the first held cycle in which S2 is empty, *r* + 1 when no domain accepted anything in *r*, *r* + 2 otherwise. S1 and the bypass accept nothing. At the end of *s* the active set takes the shadow set, ``HOLD`` and ``BUSY`` clear, ``COMMIT_RESULT`` becomes code 1 and ``IRQ_STATUS.DONE`` is set
    * - *s* + 1
-     - S1 and S2 use the new set, and the sequencer sees the new sub-entry counts. A progressive module at rest in *s* + 1 takes its new effective pair at the end of *s* + 1, and one that is not keeps its old pair (Section 10.1). The fit bits are 0, because they were computed under the hold
+     - S1 and S2 use the new set, and the sequencer sees the new sub-entry counts. A progressive module at rest or idle on in *s* + 1 takes its new effective pair at the end of *s* + 1, and one that is walking keeps its old pair (Section 10.1). The fit bits are 0, because they were computed under the hold
    * - *s* + 2
      - The bypass may accept again, with fit bits computed under the new set
 
@@ -2281,7 +2345,7 @@ are allowed while busy.
 Requests, ages, heads, the window history and the sequence position and
 effective pair of every progressive module survive a commit, and pending
 requests are scanned under the new set, with the effective weights of
-progressive modules that are not yet at rest. In cycle *s* + 1, a domain whose queue order, entry
+progressive modules that have not yet loaded the new pair. In cycle *s* + 1, a domain whose queue order, entry
 classes or candidates differ from those of *s* accepts nothing, because S1 reloads its copy of the scan order in that cycle. The
 hold raises no freeze and no fallback, and a commit changes no counter.
 
@@ -2400,8 +2464,8 @@ requirements name.
      - Rejected with code and location, active set unchanged
    * - Commit while transitions are pending
      - Pending requests survive and are admitted once under the new set
-   * - Sub-entry count or progressive weight committed while its module is not at rest
-     - The module ends its walk at its old effective pair, charged the old weights, and takes the new pair at the end of its first cycle at rest
+   * - Sub-entry count, progressive enable or progressive weight committed while its module is walking
+     - The module ends its walk at its old effective pair, charged the old enables and weights, and takes the new pair at the end of its first cycle at rest or idle on
    * - Budget committed below a progressive module's effective or active weight
      - Commit rejected with code 7 and the entry, active set unchanged
    * - Sub-entry count outside 1 to the map's count

@@ -44,8 +44,9 @@ them in the same cycle or by none.
   register file (four) step one sub-entry per grant, up in ascending and
   down in descending order, and reverse cleanly partway through. The number
   of steps is programmable from 1 to the wired count. A module takes its
-  count and its step weights together, only while it is at rest, so every
-  step is charged the weight committed with the count it is made at.
+  count, step enables and step weights together, only while it is fully off
+  or idle in ON, so every step is charged the weight committed with the
+  count it is made at.
 - Droop loop per domain: parity, range, stuck and missing checks, median of
   three, persistence, three throttle levels with hysteresis, freeze of the
   domain's admission, and fallback budgets on a sensor fault.
