@@ -361,8 +361,9 @@ weights and the others from the rules.
        Sections 10.1 to 10.3).
      - assertions ``FullLoadOnlyWhenFull``, ``FullLoadKeepsSubClocks``,
        ``OneStepPerGrant`` and ``HoldWithoutStep`` of ``bdt_prog_seq`` and
-       ``PairLoadsOnlyWhenIdle`` of ``bdt_avail``, under top_prog / random
-       and l5_commit_count; no directed test of the case yet
+       ``PairLoadsOnlyWhenIdle`` of ``bdt_avail``; avail / random draws
+       counts at random and checks the effective count and sub-clock
+       enables after loads at rest and while ON
    * - F4
      - A hint in the cycle after a load that changed the pair is refused by
        the bypass and takes the request path, so ``clk_en_o`` rises three

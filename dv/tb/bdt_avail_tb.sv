@@ -49,6 +49,7 @@ module bdt_avail_tb
   logic        [    NumModules-1:0]                     clk_en;
   logic        [    NumModules-1:0]                     available;
   logic        [NumProgressive-1:0][MaxSubEntries-1:0] sub_clk_en;
+  prog_effective_t [NumProgressive-1:0]                 effective;
 
   bdt_avail #(
     .NUM_MODULES    (NumModules),
@@ -72,7 +73,8 @@ module bdt_avail_tb
     .module_off_o(module_off),
     .clk_en_o    (clk_en),
     .available_o (available),
-    .sub_clk_en_o(sub_clk_en)
+    .sub_clk_en_o(sub_clk_en),
+    .effective_o (effective)
   );
 
   initial begin
@@ -80,11 +82,19 @@ module bdt_avail_tb
     forever #5 clk = ~clk;
   end
 
-  // Every row runs at the count it is wired for. Smaller programmed counts
-  // are left to the top-level tests of the configuration.
-  for (genvar r = 0; r < NumProgressive; r++) begin : g_count
-    assign sub_count[r] = Map[r].sub_count;
-  end
+  // Every row runs at the count it is wired for, except in the random test,
+  // which also draws smaller counts.
+  function automatic void wired_counts();
+    for (int unsigned r = 0; r < NumProgressive; r++) sub_count[r] = Map[r].sub_count;
+  endfunction
+
+  function automatic void random_counts(input int unsigned per_mille);
+    for (int unsigned r = 0; r < NumProgressive; r++) begin
+      if ($urandom_range(999, 0) < per_mille) begin
+        sub_count[r] = sub_count_t'($urandom_range(int'(Map[r].sub_count), 1));
+      end
+    end
+  endfunction
 
   // ==========================================================================
   // Progressive map
@@ -162,10 +172,13 @@ module bdt_avail_tb
   int unsigned model_settle   [NumModules];
   bit          model_latch    [NumModules];
   request_t    model_req      [NumModules];
+  int unsigned model_count    [NumModules];
 
   int unsigned walks_completed;
   int unsigned wake_reversals;
   int unsigned park_reversals;
+  int unsigned rest_count_changes;
+  int unsigned on_count_changes;
 
   function automatic void model_reset();
     for (int unsigned m = 0; m < NumModules; m++) begin
@@ -174,6 +187,7 @@ module bdt_avail_tb
       model_settle[m]   = 0;
       model_latch[m]    = 1'b0;
       model_req[m]      = '0;
+      model_count[m]    = count_of[m];
     end
   endfunction
 
@@ -186,8 +200,18 @@ module bdt_avail_tb
     bit          granted_on;
     bit          granted_off;
     bit          off_registered;
+    bit          at_rest;
+    bit          on_idle;
+    int unsigned next_count;
     for (int unsigned m = 0; m < NumModules; m++) begin
-      count          = count_of[m];
+      count          = model_count[m];
+      // The effective count loads at rest, and while ON with nothing
+      // registered or in flight, where the position moves to the new count.
+      at_rest        = model_state[m] == GateOff && !model_req[m].valid && !in_flight[m]
+                    && !hint[m];
+      on_idle        = model_state[m] == GateOn && !model_req[m].valid && !in_flight[m];
+      next_count     = (PROGRESSIVE_EN && row_of[m] < MaxProgressive) ?
+                       int'(sub_count[row_of[m]]) : count;
       load           = (cfg[m].settle == 0) ? 1 : int'(cfg[m].settle);
       wake           = demand[m] || hint[m];
       park           = idle[m] && !wake;
@@ -245,6 +269,14 @@ module bdt_avail_tb
         model_req[m] = '{valid: 1'b1, dir: DirOff};
       end
       model_state[m] = next;
+      if (at_rest || on_idle) begin
+        if (next_count != count) begin
+          if (at_rest) rest_count_changes++;
+          else on_count_changes++;
+        end
+        model_count[m] = next_count;
+        if (on_idle) model_position[m] = next_count;
+      end
     end
   endfunction
 
@@ -255,11 +287,13 @@ module bdt_avail_tb
     int unsigned count;
     logic [MaxSubEntries-1:0] bits;
     m     = int'(Map[r].module_id);
-    count = int'(Map[r].sub_count);
+    count = model_count[m];
     bits  = '0;
     for (int unsigned k = 0; k < MaxSubEntries; k++) begin
-      if (k < count) begin
-        bits[k] = PROGRESSIVE_EN ? (model_position[m] > k) : (model_state[m] != GateOff);
+      if (k < int'(Map[r].sub_count)) begin
+        bits[k] = PROGRESSIVE_EN ? (model_position[m] > k
+                                    || (model_position[m] == count && k + 1 >= count))
+                                 : (model_state[m] != GateOff);
       end
     end
     return bits;
@@ -299,6 +333,10 @@ module bdt_avail_tb
       end
     end
     for (int unsigned r = 0; r < NumProgressive; r++) begin
+      if (PROGRESSIVE_EN && effective[r].count !== sub_count_t'(model_count[int'(Map[r].module_id)])) begin
+        fail($sformatf("row %0d: effective count %0d, expected %0d", r, effective[r].count,
+                       model_count[int'(Map[r].module_id)]));
+      end
       bits = model_sub(r);
       if (sub_clk_en[r] !== bits) begin
         fail($sformatf("row %0d: sub_clk_en_o %b, expected %b", r, sub_clk_en[r], bits));
@@ -503,6 +541,8 @@ module bdt_avail_tb
   endfunction
 
   // Demand in bursts, hints and idle expiry drawn per cycle
+  int unsigned count_per_mille;
+
   task automatic random_phase(input int unsigned length);
     int unsigned demand_left [NumModules];
     int unsigned hint_per_mille;
@@ -520,6 +560,7 @@ module bdt_avail_tb
         hint[m] = ($urandom_range(999, 0) < hint_per_mille);
         idle[m] = ($urandom_range(999, 0) < idle_per_mille);
       end
+      random_counts(count_per_mille);
       tick();
     end
   endtask
@@ -534,7 +575,13 @@ module bdt_avail_tb
         random_settle();
         reset_for($urandom_range(3, 1));
       end
+      count_per_mille = ($urandom_range(1, 0) == 0) ? 0 : $urandom_range(20, 1);
       random_phase($urandom_range(800, 100));
+    end
+    $display("FIGURE count_changes_at_rest %0d", rest_count_changes);
+    $display("FIGURE count_changes_while_on %0d", on_count_changes);
+    if (PROGRESSIVE_EN && (rest_count_changes == 0 || on_count_changes == 0)) begin
+      fail("no count change at rest, or none while ON");
     end
     $display("FIGURE progressive_walks_completed %0d", walks_completed);
     $display("FIGURE walks_reversed_down %0d", park_reversals);
@@ -563,6 +610,10 @@ module bdt_avail_tb
     walks_completed  = 0;
     wake_reversals   = 0;
     park_reversals   = 0;
+    rest_count_changes = 0;
+    on_count_changes   = 0;
+    count_per_mille  = 0;
+    wired_counts();
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
