@@ -710,6 +710,9 @@ module bdt_regs_tb
     addr_t       base;
     int unsigned d;
 
+    // Random pairs would hold weights above the budgets below, which code 7
+    // rejects, so no progressive entry is in use here.
+    effective = '0;
     take_active();
     check_active("after reset");
     read_word(AddrResult, result);
