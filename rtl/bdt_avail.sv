@@ -9,8 +9,10 @@ module bdt_avail
   parameter int unsigned         NUM_PROGRESSIVE = DefaultNumProgressive,
   parameter progressive_map_t    PROGRESSIVE_MAP = DefaultProgressiveMap,
   parameter bit                  PROGRESSIVE_EN  = 1'b1,
-  // Effective weights of each row after reset
-  parameter prog_weights_array_t RESET_WEIGHT    = '0
+  // Effective pair of each row after reset
+  parameter sub_count_array_t    RESET_COUNT     = progressive_counts(PROGRESSIVE_MAP),
+  parameter prog_weights_array_t RESET_WEIGHT    = '0,
+  parameter prog_enables_array_t RESET_ENABLE    = '0
 ) (
   input  logic                                                     clk_i,
   // Assertions sample the reset in their disable condition
@@ -28,6 +30,7 @@ module bdt_avail
   /* verilator lint_off UNUSEDSIGNAL */
   input  sub_count_t      [NUM_PROGRESSIVE-1:0]                    sub_count_i,
   input  prog_weights_t   [NUM_PROGRESSIVE-1:0]                    weight_i,
+  input  prog_enables_t   [NUM_PROGRESSIVE-1:0]                    enable_i,
   /* verilator lint_on UNUSEDSIGNAL */
   output request_t        [    NUM_MODULES-1:0]                    req_o,
   output logic            [    NUM_MODULES-1:0]                    module_off_o,
@@ -92,24 +95,36 @@ module bdt_avail
     logic completes;
 
     if (Row < MaxProgressive) begin : g_sequenced
-      localparam int unsigned SubCount = int'(PROGRESSIVE_MAP[Row].sub_count);
+      localparam int unsigned SubCount   = int'(PROGRESSIVE_MAP[Row].sub_count);
+      localparam int unsigned ResetCount = int'(RESET_COUNT[Row]);
 
       logic          at_rest;
+      logic          on_idle;
+      logic          load;
       sub_count_t    count;
       prog_weights_t weight_q;
+      prog_enables_t enable_q;
       logic          changed_q;
 
       // The pair is loaded only while neither S1 nor the bypass can accept
       // the module: OFF, nothing registered or in flight, and no hint.
       assign at_rest = module_off_o[m] && !req_o[m].valid && !in_flight_i[m] && !hint_i[m];
 
+      // It is also loaded while ON with nothing registered or in flight, so
+      // a module that never comes to rest cannot hold an old pair. A hint
+      // needs no exclusion here, because the bypass takes only OFF modules.
+      assign on_idle = available_o[m] && !req_o[m].valid && !in_flight_i[m];
+      assign load    = at_rest || on_idle;
+
       bdt_prog_seq #(
-        .SUB_COUNT(SubCount)
+        .SUB_COUNT  (SubCount),
+        .RESET_COUNT(ResetCount)
       ) u_sequencer (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .count_i     (sub_count_i[Row]),
         .load_i      (at_rest),
+        .load_full_i (on_idle),
         .step_up_i   (grant_i[m] && grant_on_i[m]),
         .step_down_i (grant_i[m] && !grant_on_i[m]),
         .sub_clk_en_o(sub_clk_en_o[Row]),
@@ -119,20 +134,24 @@ module bdt_avail
         .count_o     (count)
       );
 
-      // Effective weights, loaded with the count. The fit bits of the bypass
-      // are registered a cycle ahead, so a change blocks the bypass for one
-      // cycle.
+      // Effective weights and enables, loaded with the count. A change is
+      // flagged for one cycle, in which the bypass uses its fit bits taken
+      // under the active set.
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
           weight_q  <= RESET_WEIGHT[Row];
+          enable_q  <= RESET_ENABLE[Row];
           changed_q <= 1'b0;
         end else begin
-          if (at_rest) weight_q <= weight_i[Row];
-          changed_q <= at_rest && (weight_i[Row] != weight_q);
+          if (load) begin
+            weight_q <= weight_i[Row];
+            enable_q <= enable_i[Row];
+          end
+          changed_q <= load && (weight_i[Row] != weight_q || enable_i[Row] != enable_q);
         end
       end
 
-      assign effective_o[Row]  = '{count: count, weight: weight_q};
+      assign effective_o[Row]  = '{enable: enable_q, count: count, weight: weight_q};
       assign pair_changed_o[m] = changed_q;
 
 `ifndef SYNTHESIS
@@ -155,18 +174,22 @@ module bdt_avail
         end
       end
 
-      // The pair and rest flag of the cycle before, kept in registers because
+      // The pair and load flag of the cycle before, kept in registers because
       // $past read a wrong value in the first cycle after reset here.
       prog_effective_t pair_before_q;
-      logic            rest_before_q;
+      logic            load_before_q;
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
-          pair_before_q <= '{count: sub_count_t'(SubCount), weight: RESET_WEIGHT[Row]};
-          rest_before_q <= 1'b0;
+          pair_before_q <= '{
+            enable: RESET_ENABLE[Row],
+            count:  sub_count_t'(ResetCount),
+            weight: RESET_WEIGHT[Row]
+          };
+          load_before_q <= 1'b0;
         end else begin
           pair_before_q <= effective_o[Row];
-          rest_before_q <= at_rest;
+          load_before_q <= load;
         end
       end
 `endif
@@ -175,10 +198,11 @@ module bdt_avail
       `BDT_ASSERT(AvailableNeedsEverySubClock,
                   available_o[m] |-> &sub_clk_en_o[Row][SubCount-1:0])
       `BDT_ASSERT(AvailableAfterSettle, $rose(available_o[m]) |-> settled_q >= settle_min)
-      `BDT_ASSERT(PairLoadsOnlyAtRest, effective_o[Row] == pair_before_q || rest_before_q)
+      `BDT_ASSERT(PairLoadsOnlyWhenIdle, effective_o[Row] == pair_before_q || load_before_q)
       `BDT_ASSERT(PairHeldThroughStep, !grant_i[m] || effective_o[Row] == pair_before_q)
       `BDT_ASSERT(PairChangeFlagged,
-                  pair_changed_o[m] == (effective_o[Row].weight != pair_before_q.weight))
+                  pair_changed_o[m] == (effective_o[Row].weight != pair_before_q.weight
+                                        || effective_o[Row].enable != pair_before_q.enable))
       `BDT_COVER(PairChangedAtRest, pair_changed_o[m])
       `BDT_COVER(HintedAtRestWithNewPair,
                  module_off_o[m] && hint_i[m] && !req_o[m].valid && weight_i[Row] != weight_q)
@@ -230,7 +254,7 @@ module bdt_avail
     // A row gating as one entry uses the weights of the active set.
     if (!row_sequenced(r)) begin : g_follow
       if (PROGRESSIVE_EN && row_used(r)) begin : g_single_pair
-        assign effective_o[r] = '{count: sub_count_t'(1), weight: weight_i[r]};
+        assign effective_o[r] = '{enable: enable_i[r], count: sub_count_t'(1), weight: weight_i[r]};
       end else begin : g_no_pair
         assign effective_o[r] = '0;
       end
