@@ -31,6 +31,7 @@ package bdt_reg_model_pkg;
   localparam int unsigned RegSensorMiss   = 12'h050;
   localparam int unsigned RegSensorKind0  = 12'h060;
   localparam int unsigned RegSubCount     = 12'h070;
+  localparam int unsigned RegEffective0   = 12'h080;
   localparam int unsigned RegShadowBase   = 12'h400;
   localparam int unsigned RegShadowStride = 12'h040;
   localparam int unsigned RegModuleBase   = 12'h800;
@@ -79,6 +80,7 @@ package bdt_reg_model_pkg;
     ClassSensor,
     ClassSensorKind,
     ClassSubCount,
+    ClassEffective,
     ClassShadow,
     ClassModule,
     ClassTelemetry
@@ -340,6 +342,12 @@ package bdt_reg_model_pkg;
         result_decode.index  = (address - RegSensorKind0) / 4;
         return result_decode;
       end
+      if (address >= RegEffective0 && address < RegEffective0 + 4 * MaxProgressive) begin
+        result_decode.kind   = ClassEffective;
+        result_decode.access = RegReadOnly;
+        result_decode.index  = (address - RegEffective0) / 4;
+        return result_decode;
+      end
       if (address >= RegSensorThresh && address <= RegSensorMiss) begin
         result_decode.kind   = ClassSensor;
         result_decode.access = RegReadWrite;
@@ -504,6 +512,17 @@ package bdt_reg_model_pkg;
       endcase
     endfunction
 
+    // EFFECTIVE word of a progressive row: weights of slots 0 to 3, then the count
+    function logic [31:0] effective_word(input int unsigned row);
+      logic [31:0]     value;
+      prog_effective_t pair;
+      value = '0;
+      pair  = model.effective_of(row);
+      for (int unsigned k = 0; k < MaxModuleDomains; k++) value[5*k+:5] = pair.weight[k];
+      value[23:20] = pair.count;
+      return value;
+    endfunction
+
     // Value of a register in the current cycle, as a read returns it
     function logic [31:0] read_value(input reg_decode_t where);
       logic [31:0] value;
@@ -516,8 +535,10 @@ package bdt_reg_model_pkg;
         ClassIrqStatus: value = {27'd0, irq_status};
         ClassIrqEnable: value = {27'd0, irq_enable};
         ClassAging:     value = {24'd0, model.active_cfg.global_cfg.aging_threshold};
-        ClassMonitor:   value = {4'd0, model.active_cfg.global_cfg.stuck_limit, 12'd0,
-                                 model.active_cfg.global_cfg.chatter_limit};
+        ClassMonitor: begin
+          value[23:16] = model.active_cfg.global_cfg.stuck_limit;
+          value[3:0]   = model.active_cfg.global_cfg.chatter_limit;
+        end
         ClassAccessFlag: begin
           for (int unsigned k = 0; k < 32; k++) value[k] = access_flag(32 * where.index + k);
         end
@@ -535,6 +556,7 @@ package bdt_reg_model_pkg;
         ClassSubCount: begin
           for (int unsigned r = 0; r < MaxProgressive; r++) value[4*r+:4] = shadow_sub[r];
         end
+        ClassEffective: value = effective_word(where.index);
         ClassModule:    value = module_word(where.index);
         ClassTelemetry: value = telemetry_word(where.index, where.offset);
         default: ;
@@ -851,7 +873,7 @@ package bdt_reg_model_pkg;
           end
           ClassMonitor: begin
             model.active_cfg.global_cfg.chatter_limit = value[3:0];
-            model.active_cfg.global_cfg.stuck_limit   = value[27:16];
+            model.active_cfg.global_cfg.stuck_limit   = value[23:16];
           end
           ClassAccessFlag: begin
             base = 32 * access_decode.index;

@@ -693,6 +693,31 @@ endtask
 // Every word of the address space read, written with no strobe, and written in
 // full where it is unmapped or read-only; expected responses come from the
 // register model, and the values below from the register tables.
+// EFFECTIVE word of a row after reset: the wired count and the row module's
+// weights in RESET_CONFIG, slot by slot in ascending domain number; zero for an
+// unused row and without the sequencer
+function automatic logic [31:0] effective_reset_word(input int unsigned row);
+  logic [31:0] value;
+  int unsigned slot;
+  int unsigned m;
+  value = '0;
+  if (!PROGRESSIVE_EN || row >= NumProgressive) return value;
+  if (ProgressiveMap[row].sub_count == '0) return value;
+  m = int'(ProgressiveMap[row].module_id);
+  if (m >= NumModules) return value;
+  slot = 0;
+  for (int unsigned d = 0; d < NumDomains; d++) begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == m && slot < 4) begin
+        value[5*slot+:5] = ResetConfig.domain[d].entry[e].weight;
+        slot++;
+      end
+    end
+  end
+  value[23:20] = ProgressiveMap[row].sub_count;
+  return value;
+endfunction
+
 task automatic test_apb_map();
   logic [31:0] value;
   bit          error;
@@ -715,7 +740,13 @@ task automatic test_apb_map();
   expect_read(RegSensorRange, DROOP_EN ? 32'h0000_F010 : 32'h0, "SENSOR_RANGE");
   expect_read(RegSensorRun, DROOP_EN ? 32'h0000_0803 : 32'h0, "SENSOR_RUN");
   expect_read(RegAging, 32'd16, "AGING");
-  expect_read(RegMonitor, 32'h0FFF_0004, "MONITOR");
+  expect_read(RegMonitor, 32'h0080_0004, "MONITOR");
+  for (int unsigned row = 0; row < 8; row++) begin
+    expect_read(RegEffective0 + 4 * row, effective_reset_word(row),
+                $sformatf("EFFECTIVE%0d", row));
+    apb_transfer(1'b1, RegEffective0 + 4 * row, 32'hFFFF_FFFF, 4'hF, value, error);
+    if (!error) fail($sformatf("write to EFFECTIVE%0d completed without pslverr_o", row));
+  end
   expect_read(RegModuleBase, module_reset_word(0), "MODULE_CFG of module 0");
   expect_read(shadow_address(0, ShadowBudget),
               {16'd0, 8'(ResetConfig.domain[0].normal.down), 8'(ResetConfig.domain[0].normal.up)},
@@ -795,7 +826,7 @@ task automatic test_apb_strobes_prot();
 
   strobe_case(RegIrqEnable, {27'd0, DROOP_EN, 1'b1, PREEMPT_EN, 2'b11}, 32'h0);
   strobe_case(RegAging, 32'h0000_00FF, 32'd16);
-  strobe_case(RegMonitor, 32'h0FFF_000F, 32'h0FFF_0004);
+  strobe_case(RegMonitor, 32'h00FF_000F, 32'h0080_0004);
   if (DROOP_EN) begin
     strobe_case(RegSensorThresh, 32'h00FF_FFFF, 32'h0008_6880);
     strobe_case(RegSensorRange, 32'h0000_FFFF, 32'h0000_F010);
@@ -975,12 +1006,12 @@ task automatic test_apb_irq_flags();
   chatter = ModCrypto;
   // The count stays at 1 while the module is OFF, so the limit goes back to 4
   // before the flag is cleared.
-  apb_write_word(RegMonitor, 32'h0FFF_0001);
+  apb_write_word(RegMonitor, 32'h0080_0001);
   set_access(chatter, 1'b1);
   tick();
   set_access(chatter, 1'b0);
   wait_bit(RegAccessFlag0 + 4 * (chatter / 32), chatter % 32, 20, "access flag");
-  apb_write_word(RegMonitor, 32'h0FFF_0004);
+  apb_write_word(RegMonitor, 32'h0080_0004);
   flag_case(RegAccessFlag0 + 4 * (chatter / 32), chatter % 32, IrqAccess, "access flag");
   free_access(chatter);
 

@@ -163,6 +163,33 @@ task automatic pair_walk(input bit wake, input bit with_neighbour, output int un
   ticks(2);
 endtask
 
+// EFFECTIVE word of the bank's row with the bank at one weight in each of its
+// domains. The row reads zero in a build without the sequencer.
+function automatic logic [31:0] pair_effective_word(input int unsigned count,
+                                                    input int unsigned weight);
+  logic [31:0] value;
+  int unsigned slots;
+  value = '0;
+  if (!PROGRESSIVE_EN) return value;
+  slots = 0;
+  for (int unsigned d = 0; d < NumDomains; d++) begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == pair_bank()) slots++;
+    end
+  end
+  for (int unsigned k = 0; k < slots && k < 4; k++) value[5*k+:5] = 5'(weight);
+  value[23:20] = 4'(count);
+  return value;
+endfunction
+
+task automatic pair_expect_effective(input int unsigned count, input int unsigned weight,
+                                     input string what);
+  logic [31:0] expected;
+  expected = pair_effective_word(count, weight);
+  $display("  %s: EFFECTIVE%0d expected %h", what, PairRow, expected);
+  expect_read(RegEffective0 + 4 * PairRow, expected, $sformatf("%s: EFFECTIVE%0d", what, PairRow));
+endtask
+
 task automatic pair_expect_steps(input int unsigned steps, input int unsigned expected,
                                  input string what);
   $display("  %s: %0d steps, expected %0d", what, steps, expected);
@@ -201,9 +228,11 @@ task automatic test_r2_commit_during_walk();
   domain_cfg_array_t tight;
   pair_start("r2_commit_during_walk");
 
+  pair_expect_effective(6, pair_low(), "reset pair");
   pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultBudgets), 2,
                   "pair (2, high) at rest");
   ticks(4);
+  pair_expect_effective(2, pair_high(), "pair (2, high) loaded at rest");
   pair_clear_telemetry();
   pair_walk(1'b1, 1'b0, steps);
   pair_expect_steps(steps, pair_steps(2), "walk up at count 2");
@@ -216,6 +245,7 @@ task automatic test_r2_commit_during_walk();
   if (PROGRESSIVE_EN && model.sequencer[pair_bank()].sub_count != 2) begin
     fail("r2_commit_during_walk: the model took the new count while the bank was ON");
   end
+  pair_expect_effective(2, pair_high(), "bank ON after the commit");
 
   set_access(PairNeighbour, 1'b1);
   wait_available(PairNeighbour, 200);
@@ -226,6 +256,7 @@ task automatic test_r2_commit_during_walk();
                     "walk down after the commit");
 
   ticks(6);
+  pair_expect_effective(6, pair_low(), "bank at rest after the walk down");
   pair_clear_telemetry();
   pair_walk(1'b1, 1'b0, steps);
   pair_expect_steps(steps, pair_steps(6), "walk up once at rest");
@@ -284,6 +315,7 @@ task automatic test_r2_registered_request();
   end
   $display("  commit requested %0d, decided %0d, swapped %0d, ON registered across the swap",
            request, decision, swap);
+  pair_expect_effective(2, pair_high(), "ON registered across the swap");
 
   // The clear acts in s + 1, before the first step is charged in s + 2
   pair_clear_telemetry();
@@ -298,6 +330,7 @@ task automatic test_r2_registered_request();
   pair_expect_ramps(1'b0, PROGRESSIVE_EN ? pair_high() : pair_low(), "walk down at the old pair");
 
   ticks(6);
+  pair_expect_effective(6, pair_low(), "bank at rest after the old walk");
   pair_clear_telemetry();
   pair_walk(1'b1, 1'b0, steps);
   pair_expect_steps(steps, pair_steps(6), "walk up once at rest");
@@ -358,23 +391,27 @@ task automatic test_r2_reject_weight_in_use();
   pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultBudgets), 2,
                   "pair (2, high) at rest");
   ticks(4);
+  pair_expect_effective(2, pair_high(), "pair (2, high) loaded at rest");
   if (PROGRESSIVE_EN) pair_expect_in_use("budgets of 8 with the bank at rest at (2, 10)");
 
   // ON at (2, 10) after (6, 2) was committed: effective weight 10
   pair_walk(1'b1, 1'b0, steps);
   pair_expect_steps(steps, pair_steps(2), "walk up at count 2");
   pair_commit_set(restore, 6, "pair (6, low) while ON");
+  pair_expect_effective(2, pair_high(), "bank ON after (6, low) was committed");
   pair_expect_in_use("budgets of 8 with the bank ON at (2, 10)");
   if (!PROGRESSIVE_EN) pair_commit_set(restore, 6, "budgets restored");
   pair_walk(1'b0, 1'b0, steps);
   pair_expect_steps(steps, pair_steps(2), "walk down at (2, high)");
   ticks(6);
+  pair_expect_effective(6, pair_low(), "bank at rest after the walk down");
 
   // ON at (6, 2) after (2, 10) was committed: active weight 10
   pair_walk(1'b1, 1'b0, steps);
   pair_expect_steps(steps, pair_steps(6), "walk up at count 6");
   pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultBudgets), 2,
                   "pair (2, high) while ON");
+  pair_expect_effective(6, pair_low(), "bank ON after (2, high) was committed");
   pair_expect_in_use("budgets of 8 with the bank ON at (6, 2) and active weight 10");
   pair_commit_set(restore, 6, "budgets restored");
   pair_walk(1'b0, 1'b0, steps);
@@ -452,6 +489,7 @@ task automatic test_r2_reversal_across_commit();
                    downs, ups));
   end
   if (!available_o[m]) fail("r2_reversal_across_commit: the bank is not back ON");
+  pair_expect_effective(2, pair_high(), "bank back ON after the reversal");
   pair_expect_ramps(1'b0, pair_high(), "first OFF step before the hold");
   pair_expect_ramps(1'b1, PROGRESSIVE_EN ? pair_high() : pair_low(),
                     "reversal step after the swap");
@@ -462,6 +500,7 @@ task automatic test_r2_reversal_across_commit();
   pair_expect_ramps(1'b0, PROGRESSIVE_EN ? pair_high() : pair_low(),
                     "walk down after the reversal");
   ticks(6);
+  pair_expect_effective(6, pair_low(), "bank at rest after the walk down");
   pair_clear_telemetry();
   pair_walk(1'b1, 1'b0, steps);
   pair_expect_steps(steps, pair_steps(6), "walk up once at rest");

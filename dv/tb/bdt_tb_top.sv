@@ -828,7 +828,7 @@ module bdt_tb_top
       apb_write_word(RegAging, 32'(global_cfg.aging_threshold));
     end
     if (global_cfg != model.active_cfg.global_cfg) begin
-      apb_write_word(RegMonitor, {4'd0, 12'(global_cfg.stuck_limit), 12'd0, global_cfg.chatter_limit});
+      apb_write_word(RegMonitor, {8'd0, global_cfg.stuck_limit, 12'd0, global_cfg.chatter_limit});
     end
 
     // Domain set through the shadow registers and a commit
