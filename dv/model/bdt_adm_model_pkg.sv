@@ -30,9 +30,12 @@ package bdt_adm_model_pkg;
     local int                entry_of        [MaxModules][MaxDomains];
 
     local domain_cfg_array_t cfg;
-    // Effective weights that replace the active weight of an entry
+    // Effective enables and weights that replace those of the active set
     local bit                effective_q     [MaxDomains][MaxEntries];
+    local bit                effective_enable[MaxDomains][MaxEntries];
     local int                effective_weight[MaxDomains][MaxEntries];
+    // Modules whose bypass uses the fit bits taken under the active set
+    local bit                fit_select      [MaxModules];
     local age_t              aging_threshold;
 
     // ========================================================================
@@ -49,6 +52,7 @@ package bdt_adm_model_pkg;
     local bit                fallback_q      [MaxDomains];
     local bit                charged_fallback_q[MaxDomains];
     local bit                fit_q           [MaxDomains][MaxEntries];
+    local bit                fit_active_q    [MaxDomains][MaxEntries];
     local bit                urgent_q        [MaxModules];
     local request_t          last_req_q      [MaxModules];
     local int unsigned       last_age_q      [MaxModules];
@@ -90,6 +94,7 @@ package bdt_adm_model_pkg;
           accept_q[d][e]     = 1'b0;
           accept_dir_q[d][e] = DirOff;
           fit_q[d][e]        = 1'b0;
+          fit_active_q[d][e] = 1'b0;
         end
         for (int i = 0; i < HistoryDepth; i++) history_q[d][i] = 0;
         certain_head_q[d]     = 0;
@@ -101,6 +106,7 @@ package bdt_adm_model_pkg;
         reload_q[d]           = 1'b0;
       end
       for (int m = 0; m < MaxModules; m++) begin
+        fit_select[m] = 1'b0;
         urgent_q[m]   = 1'b0;
         last_req_q[m] = '0;
         last_age_q[m] = 0;
@@ -126,6 +132,14 @@ package bdt_adm_model_pkg;
       if (d >= int'(num_domains) || e < 0 || e >= int'(num_entries)) return 1'b0;
       if (!floorplan[d][e].valid) return 1'b0;
       if (int'(floorplan[d][e].module_id) >= int'(num_modules)) return 1'b0;
+      if (effective_q[d][e]) return effective_enable[d][e];
+      return cfg[d].entry[e].enable;
+    endfunction
+
+    local function bit is_active_candidate(int d, int e);
+      if (d >= int'(num_domains) || e < 0 || e >= int'(num_entries)) return 1'b0;
+      if (!floorplan[d][e].valid) return 1'b0;
+      if (int'(floorplan[d][e].module_id) >= int'(num_modules)) return 1'b0;
       return cfg[d].entry[e].enable;
     endfunction
 
@@ -144,9 +158,22 @@ package bdt_adm_model_pkg;
       end
     endfunction
 
-    function void set_effective(int unsigned d, int unsigned e, int unsigned weight);
+    function void set_effective(int unsigned d, int unsigned e, int unsigned weight,
+                                bit enable = 1'b1);
       effective_q[d][e]      = 1'b1;
+      effective_enable[d][e] = enable;
       effective_weight[d][e] = int'(weight);
+    endfunction
+
+    // Set before clock() for the cycle after a module's pair changed
+    function void set_fit_select(int unsigned m, bit select);
+      fit_select[m] = select;
+    endfunction
+
+    local function bit fit_of(int m, int d);
+      int e;
+      e = entry_of[m][d];
+      return fit_select[m] ? fit_active_q[d][e] : fit_q[d][e];
     endfunction
 
     local function bit enabled_in(int m, int d);
@@ -385,6 +412,8 @@ package bdt_adm_model_pkg;
       bit          qualify     [MaxModules];
       int          qualify_count[MaxDomains];
       bit          fit         [MaxDomains][MaxEntries];
+      bit          fit_active  [MaxDomains][MaxEntries];
+      int          weight;
       bit          eligible    [MaxModules];
       int          candidate   [MaxDomains];
       bit          urgent      [MaxModules];
@@ -421,7 +450,7 @@ package bdt_adm_model_pkg;
                      enabled_count(m) > 0;
         for (int d = 0; d < int'(num_domains); d++) begin
           if (!qualify[m] || !enabled_in(m, d)) continue;
-          if (!fit_q[d][entry_of[m][d]] || freeze_q[d] || fallback_q[d] || hold ||
+          if (!fit_of(m, d) || freeze_q[d] || fallback_q[d] || hold ||
               urgent_module_in(d) >= 0 || accepted_any(d)) begin
             qualify[m] = 1'b0;
           end
@@ -446,14 +475,25 @@ package bdt_adm_model_pkg;
         end
       end
 
-      // fit bits for the next cycle
+      // fit bits for the next cycle, under the pair in force and under the
+      // active set
       for (int d = 0; d < MaxDomains; d++) begin
         for (int e = 0; e < MaxEntries; e++) begin
-          fit[d][e] = 1'b0;
-          if (!is_candidate(d, e) || freeze_q[d] || fallback_q[d] || hold) continue;
-          fit[d][e] = weight_at(d, e) <= int'(cfg[d].normal.up) &&
-                      weight_at(d, e) + suffix_up(d, step[d]) <= int'(cfg[d].normal.window_up) &&
-                      weight_at(d, e) + suffix_low(d, step[d]) >= -int'(cfg[d].normal.window_down);
+          fit[d][e]        = 1'b0;
+          fit_active[d][e] = 1'b0;
+          if (freeze_q[d] || fallback_q[d] || hold) continue;
+          if (is_candidate(d, e)) begin
+            weight    = weight_at(d, e);
+            fit[d][e] = weight <= int'(cfg[d].normal.up) &&
+                        weight + suffix_up(d, step[d]) <= int'(cfg[d].normal.window_up) &&
+                        weight + suffix_low(d, step[d]) >= -int'(cfg[d].normal.window_down);
+          end
+          if (is_active_candidate(d, e)) begin
+            weight           = int'(cfg[d].entry[e].weight);
+            fit_active[d][e] = weight <= int'(cfg[d].normal.up) &&
+                               weight + suffix_up(d, step[d]) <= int'(cfg[d].normal.window_up) &&
+                               weight + suffix_low(d, step[d]) >= -int'(cfg[d].normal.window_down);
+          end
         end
       end
 
@@ -485,6 +525,7 @@ package bdt_adm_model_pkg;
           accept_q[d][e]     = accept[d][e];
           accept_dir_q[d][e] = accept_dir[d][e];
           fit_q[d][e]        = fit[d][e];
+          fit_active_q[d][e] = fit_active[d][e];
         end
         for (int i = HistoryDepth - 1; i > 0; i--) history_q[d][i] = history_q[d][i-1];
         history_q[d][0]       = step[d];

@@ -39,6 +39,9 @@ package bdt_model_pkg;
     int unsigned      slot_count   [MaxModules];
     int unsigned      slot_domain  [MaxModules][MaxModuleDomains];
     int unsigned      slot_entry   [MaxModules][MaxModuleDomains];
+    // Domains whose candidates or classes changed with a pair load at the end
+    // of the last cycle
+    logic [MaxDomains-1:0] pair_reload;
 
     // Gating state, wake latches and request register
     gate_state_e               state        [MaxModules];
@@ -172,10 +175,18 @@ package bdt_model_pkg;
       for (int unsigned m = 0; m < MaxModules; m++) begin
         if (sequencer[m] == null) continue;
         sequencer[m].reset();
+        if (active_cfg.sub_count[sequencer_row[m]] >= 1 &&
+            int'(active_cfg.sub_count[sequencer_row[m]]) <= sequencer[m].wired_count) begin
+          sequencer[m].sub_count  = int'(active_cfg.sub_count[sequencer_row[m]]);
+          sequencer[m].next_count = sequencer[m].sub_count;
+        end
         for (int unsigned k = 0; k < MaxModuleDomains; k++) begin
-          sequencer[m].weight[k] = slot_weight(m, k);
+          sequencer[m].weight[k]      = slot_weight(m, k);
+          sequencer[m].enable[k]      = slot_enable(m, k);
+          sequencer[m].enable_last[k] = sequencer[m].enable[k];
         end
       end
+      pair_reload = '0;
       adm.reset();
       adm.set_config(active_cfg.domain, active_cfg.global_cfg.aging_threshold);
       charge_effective();
@@ -192,16 +203,60 @@ package bdt_model_pkg;
       return int'(active_cfg.domain[slot_domain[m][slot]].entry[slot_entry[m][slot]].weight);
     endfunction
 
-    // The admission engine charges the entries of sequenced modules their
-    // effective weights.
+    function bit slot_enable(input int unsigned m, input int unsigned slot);
+      if (slot >= slot_count[m]) return 1'b0;
+      return active_cfg.domain[slot_domain[m][slot]].entry[slot_entry[m][slot]].enable;
+    endfunction
+
+    // The admission engine takes the enables and weights of the entries of
+    // sequenced modules from their effective pairs.
     function void charge_effective();
       adm.clear_effective();
       for (int unsigned m = 0; m < num_modules; m++) begin
         if (sequencer[m] == null) continue;
         for (int unsigned k = 0; k < slot_count[m]; k++) begin
-          adm.set_effective(slot_domain[m][k], slot_entry[m][k], sequencer[m].weight[k]);
+          adm.set_effective(slot_domain[m][k], slot_entry[m][k], sequencer[m].weight[k],
+                            sequencer[m].enable[k]);
         end
       end
+    endfunction
+
+    // Domain set as the admission engine sees it, with the entry enables of
+    // sequenced modules taken from their pairs
+    function domain_cfg_array_t effective_view(input domain_cfg_array_t cfg);
+      for (int unsigned m = 0; m < num_modules; m++) begin
+        if (sequencer[m] == null) continue;
+        for (int unsigned k = 0; k < slot_count[m]; k++) begin
+          cfg[slot_domain[m][k]].entry[slot_entry[m][k]].enable = sequencer[m].enable[k];
+        end
+      end
+      return cfg;
+    endfunction
+
+    // Domains in which a pair load changed a candidate, or the class of an
+    // entry enabled before and after it
+    function logic [MaxDomains-1:0] pair_reload_mask();
+      logic [MaxDomains-1:0] mask;
+      int unsigned           old_count;
+      int unsigned           new_count;
+      mask = '0;
+      for (int unsigned m = 0; m < num_modules; m++) begin
+        if (sequencer[m] == null || !sequencer[m].pair_changed) continue;
+        old_count = 0;
+        new_count = 0;
+        for (int unsigned k = 0; k < slot_count[m]; k++) begin
+          if (sequencer[m].enable_last[k]) old_count++;
+          if (sequencer[m].enable[k]) new_count++;
+        end
+        for (int unsigned k = 0; k < slot_count[m]; k++) begin
+          if (sequencer[m].enable_last[k] != sequencer[m].enable[k]) mask[slot_domain[m][k]] = 1'b1;
+          if (sequencer[m].enable_last[k] && sequencer[m].enable[k] &&
+              ((old_count > 1) != (new_count > 1))) begin
+            mask[slot_domain[m][k]] = 1'b1;
+          end
+        end
+      end
+      return mask;
     endfunction
 
     // Effective pair of a row as the register unit reports it
@@ -216,11 +271,13 @@ package bdt_model_pkg;
         pair.count = sub_count_t'(sequencer[module_id].sub_count);
         for (int unsigned k = 0; k < MaxModuleDomains; k++) begin
           pair.weight[k] = weight_t'(sequencer[module_id].weight[k]);
+          pair.enable[k] = sequencer[module_id].enable[k];
         end
       end else begin
         pair.count = sub_count_t'(1);
         for (int unsigned k = 0; k < MaxModuleDomains; k++) begin
           pair.weight[k] = weight_t'(slot_weight(module_id, k));
+          pair.enable[k] = slot_enable(module_id, k);
         end
       end
       return pair;
@@ -271,7 +328,7 @@ package bdt_model_pkg;
 
     // Domains whose scan order is reloaded in the next step, after a swap
     function void set_reload(input logic [MaxDomains-1:0] mask);
-      adm.set_reload(mask);
+      adm.set_reload(mask | pair_reload);
     endfunction
 
     // Without the droop loop the sensor inputs are ignored.
@@ -372,6 +429,7 @@ package bdt_model_pkg;
           sequencer[m].hint_input  = hint_q[m];
           for (int unsigned k = 0; k < MaxModuleDomains; k++) begin
             sequencer[m].weight_input[k] = slot_weight(m, k);
+            sequencer[m].enable_input[k] = slot_enable(m, k);
           end
           next_req[m] = sequencer[m].evaluate(cycle, grant[m], grant_on[m], in_flight[m], req[m],
                                               wake, idle[m],
@@ -446,11 +504,12 @@ package bdt_model_pkg;
         freeze[d]   = freeze_of(d);
         fallback[d] = fallback_of(d);
       end
-      // A module whose effective weights changed at the end of the last cycle
-      // has fit bits of the old weights, so its hint acts only as a wake.
+      // A module whose pair changed at the end of the last cycle uses the fit
+      // bits taken under the active set of that cycle.
       bypass_hint = hint_q;
-      for (int unsigned m = 0; m < num_modules; m++) begin
-        if (sequencer[m] != null && sequencer[m].weight_changed) bypass_hint[m] = 1'b0;
+      for (int unsigned m = 0; m < MaxModules; m++) begin
+        adm.set_fit_select(m, m < num_modules && sequencer[m] != null &&
+                              sequencer[m].pair_changed);
       end
       adm.clock(req, module_off, bypass_hint, freeze, fallback, hold);
 
@@ -525,6 +584,8 @@ package bdt_model_pkg;
         wake_latch[m]   = next_latch[m];
         if (sequencer[m] != null) sequencer[m].commit();
       end
+      pair_reload = pair_reload_mask();
+      adm.set_reload(pair_reload);
       req = next_req;
       cycle++;
     endfunction

@@ -14,16 +14,17 @@ package bdt_prog_model_pkg;
   // of one module that steps per sub-entry. The wired count is the number of
   // sub-clocks of its row; the effective count is the number of steps of a walk,
   // and its last step switches every upper sub-clock. A count of 1 reduces to a
-  // module that gates whole. The effective weights, one per domain slot, are
-  // loaded with the count and charged to every step.
+  // module that gates whole. The effective enables and weights, one per domain
+  // slot, are loaded with the count and charged to every step.
   class bdt_prog_model;
 
     int unsigned module_id;
     int unsigned wired_count;
 
-    // Count, weights and qualified hint of the current cycle; the count and
-    // weights come from the active configuration
+    // Count, enables, weights and qualified hint of the current cycle; the
+    // count, enables and weights come from the active configuration
     int unsigned count_input;
+    bit          enable_input [MaxModuleDomains];
     int unsigned weight_input [MaxModuleDomains];
     bit          hint_input;
 
@@ -31,21 +32,26 @@ package bdt_prog_model_pkg;
     gate_state_e state;
     int unsigned position;
     int unsigned sub_count;
+    bit          enable [MaxModuleDomains];
     int unsigned weight [MaxModuleDomains];
     int unsigned settle_count;
     bit          wake_latch;
-    // The weights changed at the end of the last cycle
-    bit          weight_changed;
+    // The pair changed at the end of the last cycle
+    bit          pair_changed;
+    // Enables before the last load, for the queue reload
+    bit          enable_last [MaxModuleDomains];
 
     // Next state of the last evaluated cycle
     gate_state_e next_state;
     int unsigned next_position;
     int unsigned next_count;
+    bit          next_enable [MaxModuleDomains];
     int unsigned next_weight [MaxModuleDomains];
     int unsigned next_settle;
     bit          next_latch;
     request_t    next_req;
     bit          at_rest;
+    bit          idle_on;
 
     // Steps seen since reset, for tests
     int unsigned on_steps;
@@ -62,24 +68,31 @@ package bdt_prog_model_pkg;
       this.wired_count = wired_count;
       count_input      = wired_count;
       hint_input       = 1'b0;
-      for (int unsigned k = 0; k < MaxModuleDomains; k++) weight_input[k] = 0;
+      for (int unsigned k = 0; k < MaxModuleDomains; k++) begin
+        weight_input[k] = 0;
+        enable_input[k] = 1'b0;
+      end
       errors           = 0;
       first_error    = "";
       reset();
     endfunction
 
-    // The weights after reset are those of the reset set, given by the caller.
+    // The pair after reset is that of the reset set, given by the caller.
     function void reset();
       state          = GateOff;
       position       = 0;
       sub_count      = wired_count;
       next_count     = wired_count;
-      weight_changed = 1'b0;
+      pair_changed   = 1'b0;
       for (int unsigned k = 0; k < MaxModuleDomains; k++) begin
         weight[k]      = 0;
         next_weight[k] = 0;
+        enable[k]      = 1'b0;
+        next_enable[k] = 1'b0;
+        enable_last[k] = 1'b0;
       end
       at_rest        = 1'b1;
+      idle_on        = 1'b0;
       count_loads    = 0;
       settle_count   = 0;
       wake_latch     = 1'b0;
@@ -151,20 +164,23 @@ package bdt_prog_model_pkg;
       next_state    = state;
       next_position = position;
       next_count    = sub_count;
+      next_enable   = enable;
       next_weight   = weight;
       next_settle   = settle_count;
       next_latch    = wake_latch;
 
-      // Effective pair, loaded only at rest: no cycle that S1 or the bypass
-      // could accept the module in
+      // Effective pair, loaded at rest or idle on: no cycle that S1 or the
+      // bypass could accept the module in
       if (count_input < 1 || count_input > wired_count) begin
         note_error($sformatf("cycle %0d: count input %0d of module %0d outside 1 to %0d", cycle,
                              count_input, module_id, wired_count));
       end
       at_rest = (state == GateOff) && !req.valid && !in_flight && !hint_input;
-      if (at_rest && count_input >= 1 && count_input <= wired_count) begin
+      idle_on = (state == GateOn) && !req.valid && !in_flight;
+      if ((at_rest || idle_on) && count_input >= 1 && count_input <= wired_count) begin
         if (count_input != sub_count) count_loads++;
         next_count  = count_input;
+        next_enable = enable_input;
         next_weight = weight_input;
       end
 
@@ -203,6 +219,7 @@ package bdt_prog_model_pkg;
         end
         GateOn: begin
           if (park) next_state = GateParking;
+          next_position = next_count;
         end
         GateParking: begin
           if (off_grant) begin
@@ -250,11 +267,13 @@ package bdt_prog_model_pkg;
     function void commit();
       state        = next_state;
       position     = next_position;
+      pair_changed = (next_count != sub_count);
       sub_count    = next_count;
-      weight_changed = 1'b0;
       for (int unsigned k = 0; k < MaxModuleDomains; k++) begin
-        if (next_weight[k] != weight[k]) weight_changed = 1'b1;
-        weight[k] = next_weight[k];
+        if (next_weight[k] != weight[k] || next_enable[k] != enable[k]) pair_changed = 1'b1;
+        enable_last[k] = enable[k];
+        weight[k]      = next_weight[k];
+        enable[k]      = next_enable[k];
       end
       settle_count = next_settle;
       wake_latch   = next_latch;

@@ -139,6 +139,7 @@ package bdt_reg_model_pkg;
     // Effective weight of each progressive entry, read in its domain's first
     // check stage
     bit                effective_read  [MaxDomains][MaxEntries];
+    bit                effective_enable[MaxDomains][MaxEntries];
     int unsigned       effective_sample[MaxDomains][MaxEntries];
 
     // Interrupt
@@ -512,7 +513,8 @@ package bdt_reg_model_pkg;
       endcase
     endfunction
 
-    // EFFECTIVE word of a progressive row: weights of slots 0 to 3, then the count
+    // EFFECTIVE word of a progressive row: weights of slots 0 to 3, the count and
+    // the enables
     function logic [31:0] effective_word(input int unsigned row);
       logic [31:0]     value;
       prog_effective_t pair;
@@ -520,6 +522,7 @@ package bdt_reg_model_pkg;
       pair  = model.effective_of(row);
       for (int unsigned k = 0; k < MaxModuleDomains; k++) value[5*k+:5] = pair.weight[k];
       value[23:20] = pair.count;
+      for (int unsigned k = 0; k < MaxModuleDomains; k++) value[24+k] = pair.enable[k];
       return value;
     endfunction
 
@@ -613,6 +616,7 @@ package bdt_reg_model_pkg;
       for (int unsigned d = 0; d < MaxDomains; d++) begin
         for (int unsigned e = 0; e < MaxEntries; e++) begin
           effective_read[d][e]   = 1'b0;
+          effective_enable[d][e] = 1'b0;
           effective_sample[d][e] = 0;
         end
       end
@@ -626,8 +630,8 @@ package bdt_reg_model_pkg;
       return -1;
     endfunction
 
-    // Effective weights of domain d as its first check stage reads them. A row
-    // without a sequencer walks at the weights of the active set.
+    // Effective enables and weights of domain d as its first check stage reads
+    // them. A row without a sequencer walks at those of the active set.
     function void sample_effective(input int unsigned d);
       int unsigned m;
       prog_effective_t pair;
@@ -640,6 +644,7 @@ package bdt_reg_model_pkg;
         for (int unsigned k = 0; k < model.slot_count[m]; k++) begin
           if (model.slot_domain[m][k] == d) begin
             effective_read[d][e]   = 1'b1;
+            effective_enable[d][e] = pair.enable[k];
             effective_sample[d][e] = int'(pair.weight[k]);
           end
         end
@@ -702,12 +707,13 @@ package bdt_reg_model_pkg;
             end
           end
         end
-        // Code 7: weights a progressive module can still walk at
+        // Code 7: weights a progressive module can still walk at, whatever
+        // the shadow enable
         for (e = 0; e < num_entries; e++) begin
-          if (!entry_holds_module(d, e) || !cfg[d].entry[e].enable || !effective_read[d][e]) begin
-            continue;
-          end
+          if (!entry_holds_module(d, e) || !effective_read[d][e]) continue;
           for (int unsigned pass = 0; pass < 4; pass++) begin
+            if (pass < 2 && !effective_enable[d][e]) continue;
+            if (pass >= 2 && !model.active_cfg.domain[d].entry[e].enable) continue;
             budget = (pass % 2 == 0) ? cfg[d].normal : cfg[d].fallback;
             w = (pass < 2) ? effective_sample[d][e] : int'(model.active_cfg.domain[d].entry[e].weight);
             if (w > int'(budget.up) || w > int'(budget.down) || w > int'(budget.window_up) ||
@@ -841,7 +847,7 @@ package bdt_reg_model_pkg;
         model.active_cfg.domain    = validated;
         model.active_cfg.sub_count = validated_sub;
         model.adm.set_config(validated, model.active_cfg.global_cfg.aging_threshold);
-        model.set_reload(reload_mask(old_cfg, validated));
+        model.set_reload(reload_mask(model.effective_view(old_cfg), model.effective_view(validated)));
         hold       = 1'b0;
         busy       = 1'b0;
         result     = '0;

@@ -693,8 +693,8 @@ endtask
 // Every word of the address space read, written with no strobe, and written in
 // full where it is unmapped or read-only; expected responses come from the
 // register model, and the values below from the register tables.
-// EFFECTIVE word of a row after reset: the wired count and the row module's
-// weights in RESET_CONFIG, slot by slot in ascending domain number; zero for an
+// EFFECTIVE word of a row after reset: the count, weights and enables of the
+// row in RESET_CONFIG, slot by slot in ascending domain number; zero for an
 // unused row and without the sequencer
 function automatic logic [31:0] effective_reset_word(input int unsigned row);
   logic [31:0] value;
@@ -710,11 +710,12 @@ function automatic logic [31:0] effective_reset_word(input int unsigned row);
     for (int unsigned e = 0; e < NumEntries; e++) begin
       if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == m && slot < 4) begin
         value[5*slot+:5] = ResetConfig.domain[d].entry[e].weight;
+        value[24+slot]   = ResetConfig.domain[d].entry[e].enable;
         slot++;
       end
     end
   end
-  value[23:20] = ProgressiveMap[row].sub_count;
+  value[23:20] = ResetConfig.sub_count[row];
   return value;
 endfunction
 

@@ -64,9 +64,13 @@ package bdt_tb_check_pkg;
     int unsigned prog_count    [MaxModules];
     int unsigned prog_effective[MaxModules];
     int unsigned prog_input    [MaxProgressive];
-    // Effective weight of each sequenced module by domain, loaded with its
-    // count from the active set, which changes at the swap
+    // Effective enable and weight of each sequenced module by domain, loaded
+    // with its count from the active set, which changes at the swap
     int          prog_weight   [MaxModules][MaxDomains];
+    bit          prog_enable   [MaxModules][MaxDomains];
+    // A pair load changed enables at the end of the last cycle, so the member
+    // lists are rebuilt at the start of the next
+    bit          members_stale;
     domain_cfg_array_t active_domains;
 
     // Port history since the last reset release
@@ -234,15 +238,20 @@ package bdt_tb_check_pkg;
       restart();
     endfunction
 
-    // Enabled domains and weights of each module under the active set
+    // Enabled domains and weights of each module under the active set; a
+    // sequenced module's enables are those of its effective pair
     function void set_members();
       int unsigned module_id;
       int unsigned k;
+      bit          enabled;
       for (int unsigned m = 0; m < MaxModules; m++) member_count[m] = 0;
       for (int unsigned d = 0; d < num_domains; d++) begin
         for (int unsigned e = 0; e < num_entries; e++) begin
-          if (floorplan[d][e].valid && cfg.domain[d].entry[e].enable) begin
-            module_id = int'(floorplan[d][e].module_id);
+          if (!floorplan[d][e].valid) continue;
+          module_id = int'(floorplan[d][e].module_id);
+          enabled   = cfg.domain[d].entry[e].enable;
+          if (module_id < MaxModules && prog_row[module_id] >= 0) enabled = prog_enable[module_id][d];
+          if (enabled) begin
             k = member_count[module_id];
             member_domain[module_id][k] = d;
             member_weight[module_id][k] = int'(cfg.domain[d].entry[e].weight);
@@ -275,17 +284,27 @@ package bdt_tb_check_pkg;
       end
     endfunction
 
-    // Effective weights of a module from the active set, enabled or not
-    function void load_weights(input int unsigned m);
+    // Effective enables and weights of a module from the active set; returns
+    // whether an enable changed
+    function bit load_weights(input int unsigned m);
+      bit changed;
+      bit enable;
+      changed = 1'b0;
       for (int unsigned d = 0; d < MaxDomains; d++) begin
         prog_weight[m][d] = 0;
-        if (d >= num_domains) continue;
-        for (int unsigned e = 0; e < num_entries; e++) begin
-          if (floorplan[d][e].valid && int'(floorplan[d][e].module_id) == int'(m)) begin
-            prog_weight[m][d] = int'(active_domains[d].entry[e].weight);
+        enable            = 1'b0;
+        if (d < num_domains) begin
+          for (int unsigned e = 0; e < num_entries; e++) begin
+            if (floorplan[d][e].valid && int'(floorplan[d][e].module_id) == int'(m)) begin
+              prog_weight[m][d] = int'(active_domains[d].entry[e].weight);
+              enable            = active_domains[d].entry[e].enable;
+            end
           end
         end
+        if (enable != prog_enable[m][d]) changed = 1'b1;
+        prog_enable[m][d] = enable;
       end
+      return changed;
     endfunction
 
     function void note_disturbed(input longint first, input longint last);
@@ -329,6 +348,8 @@ package bdt_tb_check_pkg;
       cfg            = reset_cfg;
       active_domains = reset_cfg.domain;
       pending_valid  = 1'b0;
+      members_stale  = 1'b0;
+      for (int unsigned m = 0; m < MaxModules; m++) void'(load_weights(m));
       set_members();
       for (int unsigned m = 0; m < MaxModules; m++) begin
         clk_last[m]      = 1'b0;
@@ -370,7 +391,7 @@ package bdt_tb_check_pkg;
       end
       for (int unsigned m = 0; m < MaxModules; m++) begin
         prog_effective[m] = (prog_row[m] >= 0) ? prog_input[prog_row[m]] : prog_count[m];
-        load_weights(m);
+        void'(load_weights(m));
       end
       records.delete();
       withdrawals.delete();
@@ -428,6 +449,10 @@ package bdt_tb_check_pkg;
       if (pending_valid && now >= pending_from) begin
         pending_valid = 1'b0;
         cfg.domain    = pending_domains;
+        members_stale = 1'b1;
+      end
+      if (members_stale) begin
+        members_stale = 1'b0;
         set_members();
       end
       for (int unsigned d = 0; d < MaxDomains; d++) begin
@@ -956,16 +981,18 @@ package bdt_tb_check_pkg;
       if (access && limit != 0 && stuck_count[m] >= limit) flagged[m] = 1'b1;
       access_last[m] = access;
 
-      // Effective pair of the next cycle, loaded at rest. An OFF module without
-      // a registered request is not in flight either, because an ON in flight
-      // keeps its wake latch.
-      if (state == GateOff && !on_req && !hinted) begin
+      // Effective pair of the next cycle, loaded at rest or idle on. An OFF
+      // module without a registered request is not in flight either, because an
+      // ON in flight keeps its wake latch. An ON module has neither, and a load
+      // there moves the position to the new count with every sub-entry still on.
+      if ((state == GateOff && !on_req && !hinted) || state == GateOn) begin
         if (prog_input[prog_row[m]] < 1 || prog_input[prog_row[m]] > wired) begin
           fail($sformatf("count %0d of module %0d outside 1 to %0d", prog_input[prog_row[m]], m,
                          wired));
         end else begin
           prog_effective[m] = prog_input[prog_row[m]];
-          load_weights(m);
+          if (load_weights(m)) members_stale = 1'b1;
+          if (state == GateOn) position = prog_effective[m];
         end
       end
 

@@ -54,7 +54,8 @@ endfunction
 // as fallback budgets too, so that a whole-bank weight of 14 fits them.
 function automatic domain_cfg_array_t pair_set(input int unsigned weight,
                                                input budget_set_t normal,
-                                               input budget_set_t fallback);
+                                               input budget_set_t fallback,
+                                               input bit          domain_enabled = 1'b1);
   domain_cfg_array_t cfg;
   cfg = reset_domains();
   for (int unsigned d = 0; d < NumDomains; d++) begin
@@ -62,6 +63,7 @@ function automatic domain_cfg_array_t pair_set(input int unsigned weight,
       if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == pair_bank()) begin
         cfg[d].entry[e].weight = weight_t'(weight);
         cfg[d].fallback        = DefaultBudgets;
+        if (d == PairDomain) cfg[d].entry[e].enable = domain_enabled;
       end
     end
   end
@@ -128,9 +130,12 @@ task automatic pair_expect_ramp(input int unsigned d, input bit up, input int un
   end
 endtask
 
-// Every domain of the bank saw the same largest step
-task automatic pair_expect_ramps(input bit up, input int unsigned expected, input string what);
+// Every domain of the bank saw the same largest step, or every domain but
+// domain 3
+task automatic pair_expect_ramps(input bit up, input int unsigned expected, input string what,
+                                 input bit with_pair_domain = 1'b1);
   for (int unsigned d = 0; d < NumDomains; d++) begin
+    if (d == PairDomain && !with_pair_domain) continue;
     for (int unsigned e = 0; e < NumEntries; e++) begin
       if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == pair_bank()) begin
         pair_expect_ramp(d, up, expected, what);
@@ -164,28 +169,34 @@ task automatic pair_walk(input bit wake, input bit with_neighbour, output int un
 endtask
 
 // EFFECTIVE word of the bank's row with the bank at one weight in each of its
-// domains. The row reads zero in a build without the sequencer.
+// domains and its entry in domain 3 enabled or not. The row reads zero in a
+// build without the sequencer.
 function automatic logic [31:0] pair_effective_word(input int unsigned count,
-                                                    input int unsigned weight);
+                                                    input int unsigned weight,
+                                                    input bit          domain_enabled);
   logic [31:0] value;
-  int unsigned slots;
+  int unsigned slot;
   value = '0;
   if (!PROGRESSIVE_EN) return value;
-  slots = 0;
+  slot = 0;
   for (int unsigned d = 0; d < NumDomains; d++) begin
     for (int unsigned e = 0; e < NumEntries; e++) begin
-      if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == pair_bank()) slots++;
+      if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == pair_bank() && slot < 4)
+      begin
+        value[5*slot+:5] = 5'(weight);
+        value[24+slot]   = (d != PairDomain) || domain_enabled;
+        slot++;
+      end
     end
   end
-  for (int unsigned k = 0; k < slots && k < 4; k++) value[5*k+:5] = 5'(weight);
   value[23:20] = 4'(count);
   return value;
 endfunction
 
 task automatic pair_expect_effective(input int unsigned count, input int unsigned weight,
-                                     input string what);
+                                     input string what, input bit domain_enabled = 1'b1);
   logic [31:0] expected;
-  expected = pair_effective_word(count, weight);
+  expected = pair_effective_word(count, weight, domain_enabled);
   $display("  %s: EFFECTIVE%0d expected %h", what, PairRow, expected);
   expect_read(RegEffective0 + 4 * PairRow, expected, $sformatf("%s: EFFECTIVE%0d", what, PairRow));
 endtask
@@ -213,18 +224,74 @@ task automatic pair_start(input string name);
   apb_write_word(RegMonitor, {28'd0, ResetConfig.global_cfg.chatter_limit});
 endtask
 
+// The bank is ON, and the neighbour too when asked, when a commit of the
+// shadow set already written is requested. Their demand ends so that the
+// bank's first OFF step is granted just before the hold, and its second is
+// registered in the first held cycle and granted after the swap. Returns the
+// bank's steps down before and after the swap, counted by the cycle in which
+// its sub-clock enables fall, and the swap cycle.
+task automatic pair_park_across_commit(input bit with_neighbour, output int unsigned before,
+                                       output int unsigned after, output longint swap,
+                                       output longint last_fall);
+  logic [31:0] value;
+  bit          error;
+  longint      request;
+  longint      decision;
+  longint      start;
+  int unsigned last;
+  int unsigned m;
+  m = pair_bank();
+  apb_access(1'b1, RegCtrl, 32'h1, 4'h1, value, error);
+  if (error) fail("commit request ended with pslverr_o");
+  request   = cycle;
+  decision  = request + NumDomains + 2;
+  swap      = -1;
+  before    = 0;
+  after     = 0;
+  last_fall = -1;
+  last      = sub_clocks_on(PairRow);
+  start     = cycle;
+  while (swap < 0 || clk_en_o[m] || (with_neighbour && clk_en_o[PairNeighbour])) begin
+    if (cycle == decision - 8) begin
+      set_access(m, 1'b0);
+      if (with_neighbour) set_access(PairNeighbour, 1'b0);
+    end
+    tick();
+    if (sub_clocks_on(PairRow) > last) fail($sformatf("the bank stepped up in %0d", cycle));
+    if (sub_clocks_on(PairRow) < last) begin
+      // A step seen in s + 1 was granted in s, under the old set
+      if (swap < 0 || cycle == swap + 1) before++;
+      else after++;
+      last_fall = cycle;
+    end
+    last = sub_clocks_on(PairRow);
+    if (regs.swapped) swap = cycle;
+    if (cycle > start + 400) fail("the commit did not swap or the bank did not park");
+  end
+  $display("  commit requested %0d, swapped %0d; %0d steps down before the swap, %0d after",
+           request, swap, before, after);
+  expect_read(RegCommitResult, pair_done(), "commit while the bank parks");
+  ticks(2);
+endtask
+
 // ============================================================================
 // r2_commit_during_walk
 // ============================================================================
 
 // Design review case R2. The bank walks up at a count of 2 and a weight of 10,
-// and a commit of count 6 and weight 2 lands while it is ON, with domain 3
-// tightened to 12 per cycle and per window. The walk down keeps the pair
-// (2, 10): two steps, each charged 10, and the neighbour's OFF step of 7 must
-// wait for a window of its own. Once at rest the bank takes (6, 2) and walks
-// up in six steps of 2. Without the sequencer the weights act from the swap.
+// and a commit of count 6 and weight 2, with domain 3 tightened to 12 per
+// cycle and per window, lands while it walks down with the neighbour. The walk
+// down keeps the pair (2, 10): two steps, each charged 10, one of them after
+// the swap, and the neighbour's OFF step of 7 must wait for a window of its
+// own. Once at rest the bank takes (6, 2) and walks up in six steps of 2.
+// Without the sequencer the bank parks in one step, charged the weight of the
+// set in force in its S2 cycle.
 task automatic test_r2_commit_during_walk();
   int unsigned       steps;
+  int unsigned       before;
+  int unsigned       after;
+  longint            swap;
+  longint            fall;
   domain_cfg_array_t tight;
   pair_start("r2_commit_during_walk");
 
@@ -238,22 +305,19 @@ task automatic test_r2_commit_during_walk();
   pair_expect_steps(steps, pair_steps(2), "walk up at count 2");
   pair_expect_ramps(1'b1, pair_high(), "walk up at count 2");
 
-  tight = pair_set(pair_low(), pair_budgets(PairTightBudget, PairTightBudget),
-                   pair_budgets(PairTightBudget, PairTightBudget));
-  pair_commit_set(tight, 6, "pair (6, low) and tight domain 3 while ON");
-  if (!available_o[pair_bank()]) fail("r2_commit_during_walk: the bank left ON at the commit");
-  if (PROGRESSIVE_EN && model.sequencer[pair_bank()].sub_count != 2) begin
-    fail("r2_commit_during_walk: the model took the new count while the bank was ON");
-  end
-  pair_expect_effective(2, pair_high(), "bank ON after the commit");
-
   set_access(PairNeighbour, 1'b1);
   wait_available(PairNeighbour, 200);
+  tight = pair_set(pair_low(), pair_budgets(PairTightBudget, PairTightBudget),
+                   pair_budgets(PairTightBudget, PairTightBudget));
+  pair_write(tight, 6);
   pair_clear_telemetry();
-  pair_walk(1'b0, 1'b1, steps);
-  pair_expect_steps(steps, pair_steps(2), "walk down after the commit");
-  pair_expect_ramps(1'b0, PROGRESSIVE_EN ? pair_high() : pair_low(),
-                    "walk down after the commit");
+  pair_park_across_commit(1'b1, before, after, swap, fall);
+  pair_expect_steps(before + after, pair_steps(2), "walk down across the commit");
+  if (PROGRESSIVE_EN && after == 0) begin
+    fail("r2_commit_during_walk: no step of the walk down came after the swap");
+  end
+  pair_expect_ramps(1'b0, (PROGRESSIVE_EN || fall <= swap + 1) ? pair_high() : pair_low(),
+                    "walk down across the commit");
 
   ticks(6);
   pair_expect_effective(6, pair_low(), "bank at rest after the walk down");
@@ -278,8 +342,9 @@ endtask
 
 // The bank is OFF at (2, 10) when its ON request registers in the first held
 // cycle of a commit of (6, 2). It is not at rest in s + 1, so it walks up at
-// the old pair, two steps charged 10, and takes the new pair only once it is
-// back at rest. Without the sequencer the step is charged the new weight.
+// the old pair, two steps charged 10. Once ON with nothing registered or in
+// flight it is idle on and takes (6, 2), so it walks down in six steps of 2.
+// Without the sequencer the step is charged the new weight.
 task automatic test_r2_registered_request();
   int unsigned       steps;
   logic [31:0]       value;
@@ -324,13 +389,14 @@ task automatic test_r2_registered_request();
   pair_expect_ramps(1'b1, PROGRESSIVE_EN ? pair_high() : pair_low(),
                     "walk up of the registered request");
   expect_read(RegCommitResult, pair_done(), "commit of (6, low)");
+  pair_expect_effective(6, pair_low(), "bank idle on after the walk up");
   pair_clear_telemetry();
   pair_walk(1'b0, 1'b0, steps);
-  pair_expect_steps(steps, pair_steps(2), "walk down at the old pair");
-  pair_expect_ramps(1'b0, PROGRESSIVE_EN ? pair_high() : pair_low(), "walk down at the old pair");
+  pair_expect_steps(steps, pair_steps(6), "walk down at the pair loaded idle on");
+  pair_expect_ramps(1'b0, pair_low(), "walk down at the pair loaded idle on");
 
   ticks(6);
-  pair_expect_effective(6, pair_low(), "bank at rest after the old walk");
+  pair_expect_effective(6, pair_low(), "bank at rest after the walk down");
   pair_clear_telemetry();
   pair_walk(1'b1, 1'b0, steps);
   pair_expect_steps(steps, pair_steps(6), "walk up once at rest");
@@ -347,12 +413,14 @@ endtask
 
 // Design review case R6. Budgets of 8 in domain 3, with every shadow weight of
 // the domain at 8 or less, are rejected with code 7 while the bank can still
-// walk at a weight above 8: at rest at (2, 10), ON at (2, 10) after (6, 2) was
-// committed, and ON at (6, 2) after (2, 10) was committed. With every weight of
-// the bank at 2 the same budgets are accepted, although the active weights
-// of other modules of the domain lie above them, because the rule concerns
-// progressive entries only. Without the sequencer no commit ends with code 7.
-// The accepted low budgets are undone before anything switches in domain 3.
+// walk at a weight above 8: at rest at (2, 10), and ON after (2, 10) was
+// committed, which it loads while idle on. An ON bank that was at (2, 10)
+// when (6, 2) was committed has loaded (6, 2) while idle on, so the budgets
+// are accepted. With every weight of the bank at 2 the same budgets are
+// accepted, although the active weights of other modules of the domain lie
+// above them, because the rule concerns progressive entries only. Without the
+// sequencer no commit ends with code 7. The accepted low budgets are undone
+// before anything switches in domain 3.
 function automatic domain_cfg_array_t pair_low_set(input int unsigned bank_weight);
   domain_cfg_array_t cfg;
   cfg = pair_set(bank_weight, pair_budgets(PairLowBudget, PairLowBudget),
@@ -394,26 +462,28 @@ task automatic test_r2_reject_weight_in_use();
   pair_expect_effective(2, pair_high(), "pair (2, high) loaded at rest");
   if (PROGRESSIVE_EN) pair_expect_in_use("budgets of 8 with the bank at rest at (2, 10)");
 
-  // ON at (2, 10) after (6, 2) was committed: effective weight 10
+  // ON at (2, 10) when (6, 2) is committed: loaded while idle on
   pair_walk(1'b1, 1'b0, steps);
   pair_expect_steps(steps, pair_steps(2), "walk up at count 2");
   pair_commit_set(restore, 6, "pair (6, low) while ON");
-  pair_expect_effective(2, pair_high(), "bank ON after (6, low) was committed");
-  pair_expect_in_use("budgets of 8 with the bank ON at (2, 10)");
-  if (!PROGRESSIVE_EN) pair_commit_set(restore, 6, "budgets restored");
+  pair_expect_effective(6, pair_low(), "bank ON after (6, low) was committed");
+  pair_write(pair_low_set(pair_low()), 6);
+  pair_commit(pair_done(), "budgets of 8 with the bank ON at (6, 2) loaded idle on", when);
+  pair_commit_set(restore, 6, "budgets restored");
   pair_walk(1'b0, 1'b0, steps);
-  pair_expect_steps(steps, pair_steps(2), "walk down at (2, high)");
+  pair_expect_steps(steps, pair_steps(6), "walk down at (6, low)");
   ticks(6);
   pair_expect_effective(6, pair_low(), "bank at rest after the walk down");
 
-  // ON at (6, 2) after (2, 10) was committed: active weight 10
+  // ON at (6, 2) when (2, 10) is committed: loaded while idle on
   pair_walk(1'b1, 1'b0, steps);
   pair_expect_steps(steps, pair_steps(6), "walk up at count 6");
   pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultBudgets), 2,
                   "pair (2, high) while ON");
-  pair_expect_effective(6, pair_low(), "bank ON after (2, high) was committed");
-  pair_expect_in_use("budgets of 8 with the bank ON at (6, 2) and active weight 10");
+  pair_expect_effective(2, pair_high(), "bank ON after (2, high) was committed");
+  pair_expect_in_use("budgets of 8 with the bank ON at (2, 10) loaded idle on");
   pair_commit_set(restore, 6, "budgets restored");
+  pair_expect_effective(6, pair_low(), "bank ON after the budgets were restored");
   pair_walk(1'b0, 1'b0, steps);
   pair_expect_steps(steps, pair_steps(6), "walk down at (6, low)");
 
@@ -430,8 +500,9 @@ endtask
 // demand ends so that its first OFF step, sub-entries 1 to 5, is granted just
 // before the hold. A demand in the first held cycle drops its second OFF step,
 // and after the swap it walks back up at the old pair: one step of five
-// sub-entries charged 10. Without the sequencer the bank is OFF before the
-// hold and its ON step after the swap is charged the new weight.
+// sub-entries charged 10. Back in ON it is idle on and loads (6, 2), so its
+// next walk down makes six steps of 2. Without the sequencer the bank is OFF
+// before the hold and its ON step after the swap is charged the new weight.
 task automatic test_r2_reversal_across_commit();
   int unsigned       steps;
   int unsigned       ups;
@@ -489,16 +560,15 @@ task automatic test_r2_reversal_across_commit();
                    downs, ups));
   end
   if (!available_o[m]) fail("r2_reversal_across_commit: the bank is not back ON");
-  pair_expect_effective(2, pair_high(), "bank back ON after the reversal");
+  pair_expect_effective(6, pair_low(), "bank back ON after the reversal, idle on");
   pair_expect_ramps(1'b0, pair_high(), "first OFF step before the hold");
   pair_expect_ramps(1'b1, PROGRESSIVE_EN ? pair_high() : pair_low(),
                     "reversal step after the swap");
 
   pair_clear_telemetry();
   pair_walk(1'b0, 1'b0, steps);
-  pair_expect_steps(steps, pair_steps(2), "walk down after the reversal");
-  pair_expect_ramps(1'b0, PROGRESSIVE_EN ? pair_high() : pair_low(),
-                    "walk down after the reversal");
+  pair_expect_steps(steps, pair_steps(6), "walk down after the reversal");
+  pair_expect_ramps(1'b0, pair_low(), "walk down after the reversal");
   ticks(6);
   pair_expect_effective(6, pair_low(), "bank at rest after the walk down");
   pair_clear_telemetry();
@@ -507,6 +577,163 @@ task automatic test_r2_reversal_across_commit();
   pair_expect_ramps(1'b1, pair_low(), "walk up once at rest");
 
   free_access(m);
+  drain(2000);
+  report_figures();
+endtask
+
+// ============================================================================
+// r2_enable_across_commit
+// ============================================================================
+
+// Design review finding F1. The bank walks up at (2, 10) with its entry in
+// domain 3 disabled, and a commit that enables it lands while the bank walks
+// down. The walk down is charged under the old enables, so domain 3 sees no
+// step of the bank, and the real-current checker, which counts the bank only
+// in the domains its pair enables, stays within budget. Once at rest the bank
+// loads the enable and its next walk up is charged 10 in domain 3 too.
+task automatic test_r2_enable_across_commit();
+  int unsigned steps;
+  int unsigned before;
+  int unsigned after;
+  longint      swap;
+  longint      fall;
+  pair_start("r2_enable_across_commit");
+  if (!PROGRESSIVE_EN) fail("r2_enable_across_commit needs the progressive sequencer");
+
+  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultBudgets, 1'b0), 2,
+                  "pair (2, high) with domain 3 disabled, at rest");
+  ticks(4);
+  pair_expect_effective(2, pair_high(), "domain 3 disabled in the pair", 1'b0);
+  pair_clear_telemetry();
+  pair_walk(1'b1, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(2), "walk up with domain 3 disabled");
+  pair_expect_ramps(1'b1, pair_high(), "walk up with domain 3 disabled", 1'b0);
+  pair_expect_ramp(PairDomain, 1'b1, 0, "walk up with domain 3 disabled");
+
+  pair_write(pair_set(pair_high(), DefaultBudgets, DefaultBudgets, 1'b1), 2);
+  pair_clear_telemetry();
+  pair_park_across_commit(1'b0, before, after, swap, fall);
+  pair_expect_steps(before + after, pair_steps(2), "walk down across the enabling commit");
+  if (after == 0) fail("r2_enable_across_commit: no step of the walk down came after the swap");
+  pair_expect_ramps(1'b0, pair_high(), "walk down across the enabling commit", 1'b0);
+  pair_expect_ramp(PairDomain, 1'b0, 0, "walk down under the old enables");
+
+  ticks(6);
+  pair_expect_effective(2, pair_high(), "domain 3 enabled once at rest", 1'b1);
+  pair_clear_telemetry();
+  pair_walk(1'b1, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(2), "walk up with domain 3 enabled");
+  pair_expect_ramps(1'b1, pair_high(), "walk up with domain 3 enabled");
+  pair_walk(1'b0, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(2), "walk down with domain 3 enabled");
+
+  free_access(pair_bank());
+  drain(2000);
+  report_figures();
+endtask
+
+// ============================================================================
+// r2_busy_on_load
+// ============================================================================
+
+// Design review finding F2. The bank is ON at (2, 10) and its demand is held
+// through a commit of (6, 2) with domain 3 tightened to 12. With nothing
+// registered or in flight it is idle on in s + 1 and loads (6, 2) there, with
+// every sub-entry still on. Its walk down with the neighbour then makes six
+// steps of 2.
+task automatic test_r2_busy_on_load();
+  int unsigned       steps;
+  int unsigned       m;
+  longint            when;
+  domain_cfg_array_t tight;
+  pair_start("r2_busy_on_load");
+  if (!PROGRESSIVE_EN) fail("r2_busy_on_load needs the progressive sequencer");
+  m = pair_bank();
+
+  pair_commit_set(pair_set(pair_high(), DefaultBudgets, DefaultBudgets), 2,
+                  "pair (2, high) at rest");
+  ticks(4);
+  pair_walk(1'b1, 1'b0, steps);
+  pair_expect_steps(steps, pair_steps(2), "walk up at count 2");
+  pair_expect_effective(2, pair_high(), "bank ON at (2, high)");
+
+  tight = pair_set(pair_low(), pair_budgets(PairTightBudget, PairTightBudget),
+                   pair_budgets(PairTightBudget, PairTightBudget));
+  pair_write(tight, 6);
+  pair_commit(pair_done(), "pair (6, low) with the bank held ON", when);
+  if (!available_o[m]) fail("r2_busy_on_load: the bank left ON at the commit");
+  if (sub_clocks_on(PairRow) != ProgressiveMap[PairRow].sub_count) begin
+    fail($sformatf("r2_busy_on_load: %0d sub-clocks on after the load, expected every one",
+                   sub_clocks_on(PairRow)));
+  end
+  pair_expect_effective(6, pair_low(), "pair loaded idle on under constant demand");
+  if (model.sequencer[m].position != 6) begin
+    fail($sformatf("r2_busy_on_load: the model holds position %0d after the load",
+                   model.sequencer[m].position));
+  end
+
+  set_access(PairNeighbour, 1'b1);
+  wait_available(PairNeighbour, 200);
+  pair_clear_telemetry();
+  pair_walk(1'b0, 1'b1, steps);
+  pair_expect_steps(steps, pair_steps(6), "walk down at the pair loaded idle on");
+  pair_expect_ramps(1'b0, pair_low(), "walk down at the pair loaded idle on");
+  ticks(6);
+  pair_expect_effective(6, pair_low(), "bank at rest after the walk down");
+
+  free_access(m);
+  free_access(PairNeighbour);
+  drain(2000);
+  report_figures();
+endtask
+
+// ============================================================================
+// r2_hint_after_load
+// ============================================================================
+
+// Design review finding F4. A commit of (2, 10) swaps in s with the bank at
+// rest, so the bank loads the new pair at the end of s + 1. A hint in s + 2
+// meets the cycle after the pair changed, and the bypass still takes it under
+// the fit bit of the new pair: clk_en_o rises two cycles after the hint.
+task automatic test_r2_hint_after_load();
+  bit [MaxModules-1:0] hinted;
+  longint              request;
+  longint              decision;
+  longint              swap;
+  longint              hint_cycle;
+  longint              rise [MaxModules];
+  bit                  accepted;
+  int unsigned         m;
+  pair_start("r2_hint_after_load");
+  if (!PROGRESSIVE_EN || !PREEMPT_EN) begin
+    fail("r2_hint_after_load needs the progressive sequencer and the preemptive path");
+  end
+  m = pair_bank();
+  ticks(20);
+
+  pair_write(pair_set(pair_high(), DefaultBudgets, DefaultBudgets), 2);
+  commit_and_follow(request, decision, swap, accepted);
+  if (!accepted) fail("r2_hint_after_load: the commit was rejected");
+  if (cycle != swap + 1) begin
+    fail($sformatf("r2_hint_after_load: commit followed to %0d, swap in %0d", cycle, swap));
+  end
+  if (!model.sequencer[m].pair_changed) begin
+    fail($sformatf("r2_hint_after_load: the bank's pair did not change at the end of %0d",
+                   cycle));
+  end
+  hinted    = '0;
+  hinted[m] = 1'b1;
+  hint_and_watch(hinted, "hint after a pair load", hint_cycle, rise);
+  $display("  swap %0d, hint %0d, clk_en_o rise %0d", swap, hint_cycle, rise[m]);
+  if (hint_cycle != swap + 2) begin
+    fail($sformatf("r2_hint_after_load: hint in %0d, expected %0d", hint_cycle, swap + 2));
+  end
+  if (rise[m] != hint_cycle + 2) begin
+    fail($sformatf("r2_hint_after_load: clk_en_o of bank %0d rose in %0d after a hint in %0d, expected %0d",
+                   m, rise[m], hint_cycle, hint_cycle + 2));
+  end
+  pair_expect_effective(2, pair_high(), "pair loaded at rest before the hint");
+
   drain(2000);
   report_figures();
 endtask
