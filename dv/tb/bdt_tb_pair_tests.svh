@@ -230,8 +230,8 @@ endtask
 // registered in the first held cycle and granted after the swap. Returns the
 // bank's steps down before and after the swap, counted by the cycle in which
 // its sub-clock enables fall, and the swap cycle.
-task automatic pair_park_across_commit(input bit with_neighbour, output int unsigned before,
-                                       output int unsigned after, output longint swap,
+task automatic pair_park_across_commit(input bit with_neighbour, output int unsigned early,
+                                       output int unsigned late, output longint swap,
                                        output longint last_fall);
   logic [31:0] value;
   bit          error;
@@ -246,8 +246,8 @@ task automatic pair_park_across_commit(input bit with_neighbour, output int unsi
   request   = cycle;
   decision  = request + NumDomains + 2;
   swap      = -1;
-  before    = 0;
-  after     = 0;
+  early    = 0;
+  late     = 0;
   last_fall = -1;
   last      = sub_clocks_on(PairRow);
   start     = cycle;
@@ -260,8 +260,8 @@ task automatic pair_park_across_commit(input bit with_neighbour, output int unsi
     if (sub_clocks_on(PairRow) > last) fail($sformatf("the bank stepped up in %0d", cycle));
     if (sub_clocks_on(PairRow) < last) begin
       // A step seen in s + 1 was granted in s, under the old set
-      if (swap < 0 || cycle == swap + 1) before++;
-      else after++;
+      if (swap < 0 || cycle == swap + 1) early++;
+      else late++;
       last_fall = cycle;
     end
     last = sub_clocks_on(PairRow);
@@ -269,7 +269,7 @@ task automatic pair_park_across_commit(input bit with_neighbour, output int unsi
     if (cycle > start + 400) fail("the commit did not swap or the bank did not park");
   end
   $display("  commit requested %0d, swapped %0d; %0d steps down before the swap, %0d after",
-           request, swap, before, after);
+           request, swap, early, late);
   expect_read(RegCommitResult, pair_done(), "commit while the bank parks");
   ticks(2);
 endtask
@@ -288,8 +288,8 @@ endtask
 // set in force in its S2 cycle.
 task automatic test_r2_commit_during_walk();
   int unsigned       steps;
-  int unsigned       before;
-  int unsigned       after;
+  int unsigned       early;
+  int unsigned       late;
   longint            swap;
   longint            fall;
   domain_cfg_array_t tight;
@@ -311,9 +311,9 @@ task automatic test_r2_commit_during_walk();
                    pair_budgets(PairTightBudget, PairTightBudget));
   pair_write(tight, 6);
   pair_clear_telemetry();
-  pair_park_across_commit(1'b1, before, after, swap, fall);
-  pair_expect_steps(before + after, pair_steps(2), "walk down across the commit");
-  if (PROGRESSIVE_EN && after == 0) begin
+  pair_park_across_commit(1'b1, early, late, swap, fall);
+  pair_expect_steps(early + late, pair_steps(2), "walk down across the commit");
+  if (PROGRESSIVE_EN && late == 0) begin
     fail("r2_commit_during_walk: no step of the walk down came after the swap");
   end
   pair_expect_ramps(1'b0, (PROGRESSIVE_EN || fall <= swap + 1) ? pair_high() : pair_low(),
@@ -593,8 +593,8 @@ endtask
 // loads the enable and its next walk up is charged 10 in domain 3 too.
 task automatic test_r2_enable_across_commit();
   int unsigned steps;
-  int unsigned before;
-  int unsigned after;
+  int unsigned early;
+  int unsigned late;
   longint      swap;
   longint      fall;
   pair_start("r2_enable_across_commit");
@@ -612,9 +612,9 @@ task automatic test_r2_enable_across_commit();
 
   pair_write(pair_set(pair_high(), DefaultBudgets, DefaultBudgets, 1'b1), 2);
   pair_clear_telemetry();
-  pair_park_across_commit(1'b0, before, after, swap, fall);
-  pair_expect_steps(before + after, pair_steps(2), "walk down across the enabling commit");
-  if (after == 0) fail("r2_enable_across_commit: no step of the walk down came after the swap");
+  pair_park_across_commit(1'b0, early, late, swap, fall);
+  pair_expect_steps(early + late, pair_steps(2), "walk down across the enabling commit");
+  if (late == 0) fail("r2_enable_across_commit: no step of the walk down came after the swap");
   pair_expect_ramps(1'b0, pair_high(), "walk down across the enabling commit", 1'b0);
   pair_expect_ramp(PairDomain, 1'b0, 0, "walk down under the old enables");
 
