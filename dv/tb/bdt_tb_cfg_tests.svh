@@ -1258,7 +1258,8 @@ task automatic test_cfg_sub_count_commit();
     fail("committed sub-entry counts not used on the next walk");
   end
 
-  // Back to the map counts while both are on: the walk down keeps the old counts
+  // Back to the map counts while both are on: both are idle on after the swap
+  // and take the map counts before they walk down
   write_shadow_changes(reset_domains());
   apb_write_word(RegSubCount, count_word(ResetConfig.sub_count));
   apb_write_word(RegCtrl, 32'h1);
@@ -1266,8 +1267,9 @@ task automatic test_cfg_sub_count_commit();
   expect_read(RegCommitResult, result_word(1, 0, 0, 0), "count commit while on");
   walk_rows(bank, vector, 1'b0, bank_steps, vector_steps);
   $display("  walk down: %0d and %0d steps", bank_steps, vector_steps);
-  if (PROGRESSIVE_EN && (bank_steps != 3 || vector_steps != 2)) begin
-    fail("a module that was on changed its sub-entry count partway");
+  if (PROGRESSIVE_EN && (bank_steps != int'(ProgressiveMap[0].sub_count) ||
+                         vector_steps != int'(ProgressiveMap[4].sub_count))) begin
+    fail("a module idle on at the swap did not walk down at the committed count");
   end
   ticks(10);
   walk_rows(bank, vector, 1'b1, bank_steps, vector_steps);

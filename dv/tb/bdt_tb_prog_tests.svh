@@ -665,11 +665,11 @@ endtask
 
 // Design review case L5, second part. L2 bank 61 (row 1, six sub-clocks, domains
 // that admit every step at once) is ON when a commit lowers its count to 3. It
-// must walk down with its old six steps, take the new count only once fully off,
-// and walk up next time in three steps, the last switching sub-clocks 2 to 5
-// together. A count of 1 committed in ON likewise leaves a walk down of three
-// steps and then a single step. A count of 6 committed while OFF acts on the
-// next walk. In every cycle available_o is high only with every wired sub-clock
+// is idle on after the swap, takes the new count with every sub-clock still
+// on, and walks down in three steps, the last switching sub-clocks 2 to 5
+// together, and up again in three. A count of 1 committed in ON likewise
+// leaves a walk down of a single step. A count of 6 committed while OFF acts
+// on the next walk. In every cycle available_o is high only with every wired sub-clock
 // on, and no sub-clock is on while clk_en_o is low. Without the sequencer the
 // row is unused, its field reads zero and the bank gates whole. The commits
 // come while nothing else requests, because the model does not hold admission.
@@ -833,7 +833,8 @@ endfunction
 // A demand wakes the row, is held to two cycles past available_o, and the row
 // walks down. Every edge is compared with the earliest walk timing of the count
 // in use. With a new count given, it is committed while the module is ON under
-// the held demand, and the walk down must still use the old count.
+// the held demand, and the walk down uses the new count, which the module
+// loads while idle on.
 task automatic commit_walk(input int unsigned row, input int unsigned count,
                            input int unsigned new_count, input string what);
   int unsigned m;
@@ -895,7 +896,8 @@ task automatic commit_walk(input int unsigned row, input int unsigned count,
   end
   expiry = prog_max(release_cycle + prog_threshold(m),
                     avail_rise + int'(setup_cfg.module_cfg[m].residency));
-  down_steps = commit_check_falls(row, steps, expiry, what);
+  down_steps = commit_check_falls(row, (PROGRESSIVE_EN && new_count != 0) ? new_count : steps,
+                                  expiry, what);
   $display("  %s: %0d steps up, first grant %0d, available %0d, idle expiry %0d, %0d steps down, clock off %0d",
            what, steps, first_grant, avail_rise, expiry, down_steps, commit_fall[0][0]);
   if (new_count != 0) begin
