@@ -351,7 +351,8 @@ weights and the others from the rules.
        enables in bits [27:24] (interface, Sections 10.1, 10.8, 11.2.6 and
        11.4).
      - assertion ``EffectiveWeightWithinBudgets`` at the top level, under
-       every top-level test; no directed test of the case yet
+       every top-level test; top / r2_enable_across_commit, with the
+       real-current checker
    * - F2
      - A bank ON at an old pair that is accessed in every cycle, or woken
        again by its wake latch before it reaches rest, keeps the old pair
@@ -364,7 +365,7 @@ weights and the others from the rules.
      - assertions ``FullLoadOnlyWhenFull``, ``FullLoadKeepsSubClocks``,
        ``OneStepPerGrant`` and ``HoldWithoutStep`` of ``bdt_prog_seq`` and
        ``PairLoadsOnlyWhenIdle`` of ``bdt_avail``, under top_prog / random
-       and l5_commit_count; no directed test of the case yet
+       and l5_commit_count; top / r2_busy_on_load
    * - F4
      - A hint in the cycle after a load that changed the pair is refused by
        the bypass and takes the request path, so ``clk_en_o`` rises three
@@ -375,8 +376,8 @@ weights and the others from the rules.
        weight, and a registered flag per module selects it in the cycle
        after a changed pair. The bypass block is removed (interface,
        Sections 7.11 and 10.7).
-     - top / hint_wake_latency; the cycle after a load is not aimed at by a
-       directed test yet
+     - top / hint_wake_latency; top / r2_hint_after_load aims a hint at the
+       cycle after a load at rest
    * - F5
      - ``RESET_CONFIG`` with a count of 1 and a weight of 12 in a row of
        six sub-entries passes Section 11.4, yet the pair reset to count 6
