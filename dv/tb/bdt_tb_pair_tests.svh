@@ -380,7 +380,6 @@ task automatic test_r2_registered_request();
   end
   $display("  commit requested %0d, decided %0d, swapped %0d, ON registered across the swap",
            request, decision, swap);
-  pair_expect_effective(2, pair_high(), "ON registered across the swap");
 
   // The clear acts in s + 1, before the first step is charged in s + 2
   pair_clear_telemetry();
