@@ -31,6 +31,7 @@ package bdt_reg_model_pkg;
   localparam int unsigned RegSensorMiss   = 12'h050;
   localparam int unsigned RegSensorKind0  = 12'h060;
   localparam int unsigned RegSubCount     = 12'h070;
+  localparam int unsigned RegEffective0   = 12'h080;
   localparam int unsigned RegShadowBase   = 12'h400;
   localparam int unsigned RegShadowStride = 12'h040;
   localparam int unsigned RegModuleBase   = 12'h800;
@@ -79,6 +80,7 @@ package bdt_reg_model_pkg;
     ClassSensor,
     ClassSensorKind,
     ClassSubCount,
+    ClassEffective,
     ClassShadow,
     ClassModule,
     ClassTelemetry
@@ -137,6 +139,7 @@ package bdt_reg_model_pkg;
     // Effective weight of each progressive entry, read in its domain's first
     // check stage
     bit                effective_read  [MaxDomains][MaxEntries];
+    bit                effective_enable[MaxDomains][MaxEntries];
     int unsigned       effective_sample[MaxDomains][MaxEntries];
 
     // Interrupt
@@ -340,6 +343,12 @@ package bdt_reg_model_pkg;
         result_decode.index  = (address - RegSensorKind0) / 4;
         return result_decode;
       end
+      if (address >= RegEffective0 && address < RegEffective0 + 4 * MaxProgressive) begin
+        result_decode.kind   = ClassEffective;
+        result_decode.access = RegReadOnly;
+        result_decode.index  = (address - RegEffective0) / 4;
+        return result_decode;
+      end
       if (address >= RegSensorThresh && address <= RegSensorMiss) begin
         result_decode.kind   = ClassSensor;
         result_decode.access = RegReadWrite;
@@ -504,6 +513,19 @@ package bdt_reg_model_pkg;
       endcase
     endfunction
 
+    // EFFECTIVE word of a progressive row: weights of slots 0 to 3, the count and
+    // the enables
+    function logic [31:0] effective_word(input int unsigned row);
+      logic [31:0]     value;
+      prog_effective_t pair;
+      value = '0;
+      pair  = model.effective_of(row);
+      for (int unsigned k = 0; k < MaxModuleDomains; k++) value[5*k+:5] = pair.weight[k];
+      value[23:20] = pair.count;
+      for (int unsigned k = 0; k < MaxModuleDomains; k++) value[24+k] = pair.enable[k];
+      return value;
+    endfunction
+
     // Value of a register in the current cycle, as a read returns it
     function logic [31:0] read_value(input reg_decode_t where);
       logic [31:0] value;
@@ -516,8 +538,10 @@ package bdt_reg_model_pkg;
         ClassIrqStatus: value = {27'd0, irq_status};
         ClassIrqEnable: value = {27'd0, irq_enable};
         ClassAging:     value = {24'd0, model.active_cfg.global_cfg.aging_threshold};
-        ClassMonitor:   value = {4'd0, model.active_cfg.global_cfg.stuck_limit, 12'd0,
-                                 model.active_cfg.global_cfg.chatter_limit};
+        ClassMonitor: begin
+          value[23:16] = model.active_cfg.global_cfg.stuck_limit;
+          value[3:0]   = model.active_cfg.global_cfg.chatter_limit;
+        end
         ClassAccessFlag: begin
           for (int unsigned k = 0; k < 32; k++) value[k] = access_flag(32 * where.index + k);
         end
@@ -535,6 +559,7 @@ package bdt_reg_model_pkg;
         ClassSubCount: begin
           for (int unsigned r = 0; r < MaxProgressive; r++) value[4*r+:4] = shadow_sub[r];
         end
+        ClassEffective: value = effective_word(where.index);
         ClassModule:    value = module_word(where.index);
         ClassTelemetry: value = telemetry_word(where.index, where.offset);
         default: ;
@@ -591,6 +616,7 @@ package bdt_reg_model_pkg;
       for (int unsigned d = 0; d < MaxDomains; d++) begin
         for (int unsigned e = 0; e < MaxEntries; e++) begin
           effective_read[d][e]   = 1'b0;
+          effective_enable[d][e] = 1'b0;
           effective_sample[d][e] = 0;
         end
       end
@@ -604,8 +630,8 @@ package bdt_reg_model_pkg;
       return -1;
     endfunction
 
-    // Effective weights of domain d as its first check stage reads them. A row
-    // without a sequencer walks at the weights of the active set.
+    // Effective enables and weights of domain d as its first check stage reads
+    // them. A row without a sequencer walks at those of the active set.
     function void sample_effective(input int unsigned d);
       int unsigned m;
       prog_effective_t pair;
@@ -618,6 +644,7 @@ package bdt_reg_model_pkg;
         for (int unsigned k = 0; k < model.slot_count[m]; k++) begin
           if (model.slot_domain[m][k] == d) begin
             effective_read[d][e]   = 1'b1;
+            effective_enable[d][e] = pair.enable[k];
             effective_sample[d][e] = int'(pair.weight[k]);
           end
         end
@@ -680,12 +707,13 @@ package bdt_reg_model_pkg;
             end
           end
         end
-        // Code 7: weights a progressive module can still walk at
+        // Code 7: weights a progressive module can still walk at, whatever
+        // the shadow enable
         for (e = 0; e < num_entries; e++) begin
-          if (!entry_holds_module(d, e) || !cfg[d].entry[e].enable || !effective_read[d][e]) begin
-            continue;
-          end
+          if (!entry_holds_module(d, e) || !effective_read[d][e]) continue;
           for (int unsigned pass = 0; pass < 4; pass++) begin
+            if (pass < 2 && !effective_enable[d][e]) continue;
+            if (pass >= 2 && !model.active_cfg.domain[d].entry[e].enable) continue;
             budget = (pass % 2 == 0) ? cfg[d].normal : cfg[d].fallback;
             w = (pass < 2) ? effective_sample[d][e] : int'(model.active_cfg.domain[d].entry[e].weight);
             if (w > int'(budget.up) || w > int'(budget.down) || w > int'(budget.window_up) ||
@@ -819,7 +847,7 @@ package bdt_reg_model_pkg;
         model.active_cfg.domain    = validated;
         model.active_cfg.sub_count = validated_sub;
         model.adm.set_config(validated, model.active_cfg.global_cfg.aging_threshold);
-        model.set_reload(reload_mask(old_cfg, validated));
+        model.set_reload(reload_mask(model.effective_view(old_cfg), model.effective_view(validated)));
         hold       = 1'b0;
         busy       = 1'b0;
         result     = '0;
@@ -851,7 +879,7 @@ package bdt_reg_model_pkg;
           end
           ClassMonitor: begin
             model.active_cfg.global_cfg.chatter_limit = value[3:0];
-            model.active_cfg.global_cfg.stuck_limit   = value[27:16];
+            model.active_cfg.global_cfg.stuck_limit   = value[23:16];
           end
           ClassAccessFlag: begin
             base = 32 * access_decode.index;

@@ -828,7 +828,7 @@ module bdt_tb_top
       apb_write_word(RegAging, 32'(global_cfg.aging_threshold));
     end
     if (global_cfg != model.active_cfg.global_cfg) begin
-      apb_write_word(RegMonitor, {4'd0, 12'(global_cfg.stuck_limit), 12'd0, global_cfg.chatter_limit});
+      apb_write_word(RegMonitor, {8'd0, global_cfg.stuck_limit, 12'd0, global_cfg.chatter_limit});
     end
 
     // Domain set through the shadow registers and a commit
@@ -941,8 +941,10 @@ module bdt_tb_top
                   ResetConfig, PREEMPT_EN, PROGRESSIVE_EN);
     regs    = new(NumModules, NumDomains, NumEntries, NumProgressive, Floorplan, ProgressiveMap,
                   ResetConfig, PREEMPT_EN, PROGRESSIVE_EN, DROOP_EN, model);
+    // The setup's weights are the silicon's currents, because each setup
+    // programs the weights it wants charged truthfully.
     real_current = new(NumModules, NumDomains, NumEntries, NumProgressive, Floorplan,
-                       ProgressiveMap, ResetConfig, monitor);
+                       ProgressiveMap, setup_cfg, monitor);
     // With +current_check_selftest every current is raised eightfold, so the
     // real-current check must fail; it shows that the check is live.
     if ($test$plusargs("current_check_selftest")) real_current.scale(8);
@@ -1037,6 +1039,9 @@ module bdt_tb_top
   `BDT_TEST("r2_registered_request", test_r2_registered_request)
   `BDT_TEST("r2_reject_weight_in_use", test_r2_reject_weight_in_use)
   `BDT_TEST("r2_reversal_across_commit", test_r2_reversal_across_commit)
+  `BDT_TEST("r2_enable_across_commit", test_r2_enable_across_commit)
+  `BDT_TEST("r2_busy_on_load", test_r2_busy_on_load)
+  `BDT_TEST("r2_hint_after_load", test_r2_hint_after_load)
 
   `undef BDT_TEST
 
