@@ -250,9 +250,10 @@ Each line is a known issue of the design as it stands, with its reason.
   effective-pair registers (interface, Section 11.2.6), and the register
   unit bench drives the validator's effective weights with zero.
 - The formal harnesses connect the admission engine to the active
-  configuration, not to the effective weights of the top level, and tie the
+  configuration, not to the effective pairs of the top level, give the
+  bypass's second fit bit the same set with no pair change, and tie the
   availability interface's active weights to zero, so the proofs do not
-  cover the effective pair or the bypass block of its first cycle.
+  cover the effective pair.
 - Telemetry saturation is tested only in the unit bench of the telemetry
   counters, built with 6-bit counters (`COUNT_WIDTH`), because a 32-bit
   counter needs about 2^32 cycles and the tests do not force internal
@@ -279,11 +280,13 @@ Each line is a known issue of the design as it stands, with its reason.
 - CI runs `make formal-ci FORMAL_JOBS=4` after the coverage report, and a
   failed task, an undecided task that is not listed or a run past the 840 s
   budget fails CI. The formal CI set holds 36 tasks, with the two longest
-  request tasks and `edges` moved to the full run. Its one run so far
-  (`make formal-ci FORMAL_JOBS=3`, on a machine shared with other work,
-  with `edges` still in it) passed the other 36 tasks and stopped `edges`
-  at the budget. `edges` was then undecided in 20 minutes alone. The set
-  has not been run with four jobs.
+  request tasks and `edges` moved to the full run, because `edges` is
+  undecided in 20 minutes on the design with programmable sub-entry counts.
+  On a clean clone of the tree with the bypass lower-window fix, the set
+  passed in 325 s at four jobs (`make formal-ci FORMAL_JOBS=4`). It was not
+  rerun after the effective pair took the enables and the bypass took its
+  second fit bit, and the formal harnesses tie the new bypass ports to the
+  active set, so the proofs do not cover the effective pair.
 - On this 8-core machine, with a synthesis run alongside,
   `make lint elab test COVERAGE=1` and `make coverage` took 1,324 s together
   and `make mutants` took 219 s at 8 jobs. That run built seven top-level
