@@ -308,8 +308,20 @@ Each line is a known issue of the design as it stands, with its reason.
   scan, the S2 step, the heads and the telemetry's denied count. The area
   script maps for area, so the speed script may do better, at about three
   times the run time.
-- No layout has finished, so routed, hold, recovery and removal timing are
-  not known, nor whether the flow buffers `rst_ni`. `make pnr` has not been
-  run to its end, and `syn/pnr_report.py` has read only a small OpenROAD
-  timing report, not a finished layout. `make gate` runs the synthesized
-  netlist of the reduced size only, with one directed test.
+- No layout has finished, so routed, hold, recovery and removal timing of
+  the block are not known, nor whether the flow buffers `rst_ni`. The first
+  attempt, the reduced size `bdt_layout_top` run flat with the area script,
+  came to 178,639 cells and 19,547 um2 after synthesis (four queues of
+  about 37,000 cells each) and was stopped in floorplan timing repair,
+  because that size does not route on this machine. The second attempt
+  lays out one admission queue of 12 entries alone (`bdt_adm_queue`, the
+  S1 scan, from the same `syn/config.mk` and SDC with `DESIGN_NAME`
+  overridden): 24,269 cells and 2,834 um2 after synthesis with the speed
+  script, worst setup slack -1,097 ps after global routing at the slow
+  corner with the endpoint `denied_o`, an output held to 20% of the period
+  although it feeds a register inside the block, and hold met after clock
+  tree synthesis. Its detailed routing was still running at the last
+  check. `make pnr` has not been run to its end, and `syn/pnr_report.py`
+  has read only a small OpenROAD timing report, not a finished layout.
+  `make gate` runs the synthesized netlist of the reduced size only, with
+  one directed test.
