@@ -58,8 +58,6 @@ module bdt_formal_engine
 
   bdt_formal_cfg_check u_cfg_check (
     .domain_cfg_i (domain_cfg),
-    .active_cfg_i (domain_cfg),
-    .pair_changed_i('0),
     .weights_ok_o (weights_ok),
     .modules_ok_o (modules_ok),
     .orders_ok_o  (orders_ok),
@@ -87,6 +85,8 @@ module bdt_formal_engine
     .clk_i             (clk_i),
     .rst_ni            (rst_n),
     .domain_cfg_i      (domain_cfg),
+    .active_cfg_i      (domain_cfg),
+    .pair_changed_i    ('0),
     .aging_threshold_i (aging_threshold),
     .req_i             (req_i),
     .module_off_i      (module_off_i),
@@ -242,7 +242,7 @@ module bdt_formal_engine
     assign engine_history = u_admission.gen_domain[d].u_window.history_q;
     assign engine_max     = u_admission.gen_domain[d].u_window.max_q;
     assign engine_min     = u_admission.gen_domain[d].u_window.min_q;
-    assign fit_q          = u_admission.u_bypass.fit_q[d];
+    assign fit_q          = u_admission.u_bypass.fit_in_force_q[d];
     assign shared_i       = u_admission.gen_domain[d].u_queue.shared_i;
     assign candidate_q    = u_admission.gen_domain[d].u_queue.candidate_q;
     assign candidate_i    = u_admission.gen_domain[d].u_queue.candidate_i;

@@ -392,7 +392,9 @@ task automatic test_r2_registered_request();
   pair_clear_telemetry();
   pair_walk(1'b0, 1'b0, steps);
   pair_expect_steps(steps, pair_steps(6), "walk down at the pair loaded idle on");
-  pair_expect_ramps(1'b0, pair_low(), "walk down at the pair loaded idle on");
+  // The neighbour parks with the bank in domain 3, so its ramp there sums both
+  // steps; the real-current checker covers that domain.
+  pair_expect_ramps(1'b0, pair_low(), "walk down at the pair loaded idle on", 1'b0);
 
   ticks(6);
   pair_expect_effective(6, pair_low(), "bank at rest after the walk down");
@@ -676,7 +678,9 @@ task automatic test_r2_busy_on_load();
   pair_clear_telemetry();
   pair_walk(1'b0, 1'b1, steps);
   pair_expect_steps(steps, pair_steps(6), "walk down at the pair loaded idle on");
-  pair_expect_ramps(1'b0, pair_low(), "walk down at the pair loaded idle on");
+  // The neighbour parks with the bank in domain 3, so its ramp there sums both
+  // steps; the real-current checker covers that domain.
+  pair_expect_ramps(1'b0, pair_low(), "walk down at the pair loaded idle on", 1'b0);
   ticks(6);
   pair_expect_effective(6, pair_low(), "bank at rest after the walk down");
 

@@ -621,7 +621,7 @@ task automatic test_demand_level();
   int unsigned stuck_module;
   int unsigned held_module;
   if (setup != SetupTest) fail("demand_level needs the test configuration");
-  cycle_limit = 30000;
+  cycle_limit = 40000;
   level_module   = 1;           // deglitch 1, domain 5
   pulse_module   = ModFpu0 + 1; // deglitch 0, domain 9
   glitch_module  = 2;           // deglitch 1, domain 6
@@ -682,19 +682,22 @@ task automatic test_demand_level();
   hold_until_available(calm_module, 3, last_high);
   expect_stays_on(calm_module, 1'b0, "one withdrawal below the chatter limit");
 
-  // Stuck: 4095 cycles high flag the module, 4094 do not
+  // Stuck, at a limit of two ticks: the flag comes between 4097 and 8192
+  // cycles after the rise, so 8208 cycles high flag the module and 4000 do
+  // not, whatever the tick phase.
+  apb_write_word(RegMonitor, {8'd0, 8'd2, 12'd0, 4'(setup_cfg.global_cfg.chatter_limit)});
   set_access(stuck_module, 1'b1);
   set_access(held_module, 1'b1);
   tick();
   start = cycle;
-  while (cycle < start + 4094) begin
-    if (cycle == start + 4093) set_access(held_module, 1'b0);
+  while (cycle < start + 2 * (1 << StuckTickWidth) + 16) begin
+    if (cycle == start + 4000) set_access(held_module, 1'b0);
     tick();
   end
   set_access(stuck_module, 1'b0);
   expect_stays_on(stuck_module, 1'b1, "stuck limit reached");
-  if (clk_en_o[held_module]) fail("a demand held one cycle short of the stuck limit kept the module on");
-  $display("  held 4094 cycles: module %0d gated off", held_module);
+  if (clk_en_o[held_module]) fail("a demand held 4000 cycles, below the stuck limit, kept the module on");
+  $display("  held 4000 cycles: module %0d gated off", held_module);
 
   for (int unsigned m = 0; m < NumModules; m++) free_access(m);
   drain(4000);
