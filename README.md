@@ -160,7 +160,7 @@ measured each one. Test names are given as bench / test.
 | Progressive walk, first grant to `available_o` | 20 cycles for an L2 bank, 14 for the vector register file | as the interface, Section 10.5 | `make test` (top / prog_walk) |
 | Budgets per cycle and per window in every domain | never exceeded in any test, formal_sim / fallback_bypass included since the bypass fit bit checks the lower window | never | `make test` (independent checkers) |
 | Configuration change while transitions are pending | every pending request granted once under the new set, budgets held across the swap, both builds | as review O5 | `make test` (top / cfg_o5_commit_pending, top_reduced / cfg_o5_commit_pending) |
-| Line and branch coverage of the RTL | 99.9% of lines (1,060 of 1,061) and 98.7% of branches (294 of 298) over the 152 tests that passed in that run, after the exclusions of `dv/coverage_exclusions.list`; every cover point hit | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
+| Line and branch coverage of the RTL | 97.4% of lines and 99.1% of branches over the 177 tests that passed of 179 in a local run of `.ci/run` on a clean clone; every file at 90% or more except the layout tables of `bdt_pkg.sv` and an elaboration check of `bdt_regs.sv` (5 of 6 branches), which the landed exclusion list now leaves out with their reasons; the two failing tests were corrected afterwards and are not in those figures | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
 | Mutants of all seven units, 30 rows | 27 killed, 3 proved equivalent by eqy, none waived (the four rows of the register unit whose lines had moved were corrected and rerun alone) | every row killed or proved equivalent, at most two waived | `make mutants` |
 
 The worst setup path of each pipeline group at the slow corner is given
@@ -287,14 +287,19 @@ Each line is a known issue of the design as it stands, with its reason.
   rerun after the effective pair took the enables and the bypass took its
   second fit bit, and the formal harnesses tie the new bypass ports to the
   active set, so the proofs do not cover the effective pair.
-- On this 8-core machine, with a synthesis run alongside,
-  `make lint elab test COVERAGE=1` and `make coverage` took 1,324 s together
-  and `make mutants` took 219 s at 8 jobs. That run built seven top-level
-  benches. With the setups chosen at run time there are three, and in
-  `make test COVERAGE=1` at two compile jobs and a load average of 15 to 21
-  the full build took 1,455 s and the reduced build 1,493 s. The whole of
-  `.ci/run` has not been run in one piece on the tree as landed, and a
-  machine with fewer cores will take longer.
+- `.ci/run` was run once on a clean clone with an empty HOME, alongside a
+  layout run and other builds (load average 10 to 16 on 8 cores). Lint and
+  elaboration took about 3 minutes and the regression with coverage 1,799 s
+  (177 passed, 2 failed: top_cfg / demand_level, whose stuck section still
+  timed the old limit in cycles, and top / r2_busy_on_load, whose expected
+  ramp in the domain it shares with a neighbour that parks in the same
+  cycle was wrong). Both tests were corrected afterwards and rerun alone,
+  so the run stopped after the tests and its coverage, formal and mutant
+  steps were run by hand on the same clone: the formal CI set took 302 s
+  (35 passed, and `budget_order` failed to elaborate, because the engine
+  harness connected the bypass's new ports to the wrong instance; corrected
+  and passed alone in 78 s). The whole run took about 45 minutes against the
+  aim of 30.
 - The full size with the configuration unit has not finished `make synth`.
   With the weights and orders in registers, one admission queue of 12
   entries maps to about 37,000 cells, because its S1 scan builds, for every
