@@ -186,7 +186,7 @@ mapped on its own with the area script. The report cuts the path from
 
 The worst path leaves a domain configuration register, passes the grant,
 the step pair of S2 and the window checks of a queue, and ends on the
-denied count of the telemetry. No layout has finished, so hold and routed
+denied count of the telemetry. No layout of the whole block has finished, so hold and routed
 timing are not known.
 
 The formal proofs at 4 domains and 6 entries are summarized below
@@ -314,8 +314,8 @@ Each line is a known issue of the design as it stands, with its reason.
   scan, the S2 step, the heads and the telemetry's denied count. The area
   script maps for area, so the speed script may do better, at about three
   times the run time.
-- No layout has finished, so routed, hold, recovery and removal timing of
-  the block are not known, nor whether the flow buffers `rst_ni`. The first
+- No layout of the whole block has finished, so its routed, hold, recovery
+  and removal timing are not known. The first
   attempt, the reduced size `bdt_layout_top` run flat with the area script,
   came to 178,639 cells and 19,547 um2 after synthesis (four queues of
   about 37,000 cells each) and was stopped in floorplan timing repair,
@@ -323,11 +323,14 @@ Each line is a known issue of the design as it stands, with its reason.
   lays out one admission queue of 12 entries alone (`bdt_adm_queue`, the
   S1 scan, from the same `syn/config.mk` and SDC with `DESIGN_NAME`
   overridden): 24,269 cells and 2,834 um2 after synthesis with the speed
-  script, worst setup slack -1,097 ps after global routing at the slow
-  corner with the endpoint `denied_o`, an output held to 20% of the period
-  although it feeds a register inside the block, and hold met after clock
-  tree synthesis. Its detailed routing was still running at the last
-  check. `make pnr` has not been run to its end, and `syn/pnr_report.py`
-  has read only a small OpenROAD timing report, not a finished layout.
+  script. It routed completely: 34,908 cells and 3,670 um2 after layout,
+  34,226 of 34,226 signal nets routed, no router DRC error, hold met at the
+  slow (+18.2 ps) and fast (+43.2 ps) corner, the asynchronous reset timed
+  with recovery and removal met at both (removal +17.4 ps at the slow
+  corner), and setup met at the fast corner (+75.3 ps) but missed at the
+  slow corner by 1,105 ps (TNS -11,953 ps), with the worst endpoint
+  `denied_o`, an output held to 20% of the period although it feeds a
+  register inside the block (`syn/pnr_report.py` on that run). `make pnr`
+  itself has not been run to its end on the block.
   `make gate` runs the synthesized netlist of the reduced size only, with
   one directed test.
