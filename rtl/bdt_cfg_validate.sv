@@ -150,12 +150,6 @@ module bdt_cfg_validate
     end
   end
 
-  function automatic logic over_budget(input weight_t weight, input budget_set_t budgets);
-    return (budget_t'(weight) > budgets.up) || (budget_t'(weight) > budgets.down)
-        || (window_budget_t'(weight) > budgets.window_up)
-        || (window_budget_t'(weight) > budgets.window_down);
-  endfunction
-
   // The shadow holds zero at entries without a module, so the enable bit
   // alone marks an enabled entry.
   always_comb begin

@@ -369,6 +369,13 @@ package bdt_pkg;
     window_budget_t window_down;
   } budget_set_t;
 
+  // A weight that no step of this budget set could ever admit
+  function automatic logic over_budget(input weight_t weight, input budget_set_t budgets);
+    return (budget_t'(weight) > budgets.up) || (budget_t'(weight) > budgets.down)
+        || (window_budget_t'(weight) > budgets.window_up)
+        || (window_budget_t'(weight) > budgets.window_down);
+  endfunction
+
   typedef struct packed {
     logic    enable;
     weight_t weight;

@@ -413,12 +413,6 @@ module bdt_top
   end
 
   // Every walk in progress can still be admitted under the active budgets.
-  function automatic logic over_budget(input weight_t weight, input budget_set_t budgets);
-    return (budget_t'(weight) > budgets.up) || (budget_t'(weight) > budgets.down)
-        || (window_budget_t'(weight) > budgets.window_up)
-        || (window_budget_t'(weight) > budgets.window_down);
-  endfunction
-
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_charge_check
     for (genvar e = 0; e < NUM_ENTRIES; e++) begin : g_entry
       if (ProgSlot[d][e].valid) begin : g_progressive
