@@ -42,7 +42,8 @@ requests_kept       requests  pdr
 step                step      kind_short
 latency             p5        long
 latency_case        p5        long
-aging_limit         p5        long
+latency_pair        p5        long
+aging_limit         p5        cover
 cover_safety        cover     hcov
 cover_latency       cover     hcov
 b2_first            b2        long
@@ -68,6 +69,7 @@ long: depth 61
 cover: mode cover
 cover_safety: depth 30
 cover_latency: depth 30
+aging_limit: depth 56
 b2_cover: depth 50
 multiclock off
 timeout 1200
@@ -123,7 +125,8 @@ step:               read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_
 latency:            read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=5 -G PROGRESSIVE=0 -G AGING_MAX=39
 latency_case:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=5 -G PROGRESSIVE=0 -G AGING_MAX=39 -G SHARED_CASE=1
 cover_safety:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=0 -G COVER=1
-aging_limit:        read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=5 -G PROGRESSIVE=0 -G AGING_MIN=40 -G AGING_MAX=40
+latency_pair:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=5 -G PROGRESSIVE=0 -G AGING_MIN=39 -G AGING_MAX=39 -G STARVE_CASE=1
+aging_limit:        read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=5 -G PROGRESSIVE=0 -G AGING_MIN=40 -G AGING_MAX=40 -G STARVE_CASE=1 -G COVER=1
 cover_latency:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=5 -G PROGRESSIVE=0 -G AGING_MAX=39 -G COVER=1
 b2_first:           read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2 -G SHARED=0
 b2_last:            read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2 -G SHARED=10

@@ -4,6 +4,7 @@
 
 module bdt_formal_b2
   import bdt_pkg::*;
+  import bdt_formal_pkg::*;
 #(
   parameter int unsigned SHARED     = 0,
   parameter bit          COVER      = 1'b0,
@@ -29,27 +30,7 @@ module bdt_formal_b2
   // Floorplan
   // ==========================================================================
 
-  // Module SHARED lies in domains 0 and 1. The other ten, in ascending
-  // number, are five certain modules of domain 0 and five of domain 1.
-  // Domains 2 and 3 hold no module.
-  function automatic module_map_t b2_module_map();
-    module_map_t map;
-    int unsigned placed;
-    map    = '0;
-    placed = 0;
-    for (int unsigned m = 0; m < NumModules; m++) begin
-      if (m == SHARED) begin
-        map[m] = in_domains(2, 0, 1);
-      end else begin
-        map[m] = in_domains(1, (placed < 5) ? 0 : 1);
-        placed++;
-      end
-    end
-    return map;
-  endfunction
-
-  localparam module_map_t B2ModuleMap = b2_module_map();
-  localparam floorplan_t  B2Floorplan = build_floorplan(B2ModuleMap, NumModules);
+  localparam floorplan_t B2Floorplan = formal_b2_floorplan(SHARED);
 
   // ==========================================================================
   // Free configuration

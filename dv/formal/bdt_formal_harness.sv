@@ -11,6 +11,7 @@ module bdt_formal_harness
   parameter bit          PROGRESSIVE    = 1'b1,
   parameter bit          FREE_SUB_COUNT = 1'b0,
   parameter bit          SHARED_CASE    = 1'b0,
+  parameter bit          STARVE_CASE    = 1'b0,
   parameter bit          ASSUME_EDGES   = 1'b0,
   parameter bit          ASSUME_STEP    = 1'b0,
   parameter bit          ASSUME_ENGINE  = 1'b0,
@@ -89,6 +90,35 @@ module bdt_formal_harness
   endfunction
 
   localparam formal_domain_cfg_t SharedCaseCfg = shared_case_cfg();
+
+  // Two-request case: modules 6 and 8 are shared by domains 0 and 1, and
+  // modules 0, 1 and 9 in domain 0 and 2, 3 and 10 in domain 1 are certain.
+  // Every one of them carries weight 1 against budgets of 1, so each grant
+  // closes its domains for a whole window. Modules 4, 5 and 7 weigh 0.
+  function automatic formal_domain_cfg_t starve_case_cfg();
+    formal_domain_cfg_t cfg;
+    module_id_t         id;
+    cfg = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      cfg[d].normal   = '{up: 8'd1, down: 8'd1, window_up: 10'd1, window_down: 10'd1};
+      cfg[d].fallback = cfg[d].normal;
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        id                     = FormalFloorplan[d][e].module_id;
+        cfg[d].order[e]        = entry_id_t'(e);
+        cfg[d].entry[e].enable = FormalFloorplan[d][e].valid
+                              && !(d >= 1 && id == module_id_t'(9))
+                              && !(d == 2 && id == module_id_t'(8))
+                              && !(d == 3 && id == module_id_t'(10));
+        if (FormalFloorplan[d][e].valid && d < 2
+            && !(id inside {module_id_t'(4), module_id_t'(5), module_id_t'(7)})) begin
+          cfg[d].entry[e].weight = weight_t'(1);
+        end
+      end
+    end
+    return cfg;
+  endfunction
+
+  localparam formal_domain_cfg_t StarveCaseCfg = starve_case_cfg();
 
   // Reset values of the scan-order copies: the directed case, or identity
   // orders with every entry enabled. A free configuration that differs from
@@ -245,13 +275,34 @@ module bdt_formal_harness
     else if (!cycle_q[3]) cycle_q <= cycle_q + 1'b1;
   end
 
-  assign case_mask = (SHARED_CASE && cycle_q[3]) ? '0
-                   : SHARED_CASE                ? CaseModules
-                   :                              '1;
+  // In the two-request case the shared modules and the certain modules of
+  // domain 0 may demand in the first cycle after reset, and those of domain
+  // 1 in cycles 23 to 25. A freer schedule left the solver at the frame of
+  // the counterexample for minutes.
+  localparam logic [NumModules-1:0] FirstModules  = NumModules'(11'b011_0100_0011);
+  localparam logic [NumModules-1:0] SecondModules = NumModules'(11'b100_0000_1100);
+
+  logic [5:0] case_cycle_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n)                case_cycle_q <= '0;
+    else if (!case_cycle_q[5]) case_cycle_q <= case_cycle_q + 1'b1;
+  end
+
+  logic second_window;
+
+  assign second_window = case_cycle_q >= 6'd22 && case_cycle_q <= 6'd24;
+
+  assign case_mask = (SHARED_CASE && cycle_q[3])           ? '0
+                   : SHARED_CASE                           ? CaseModules
+                   : (STARVE_CASE && case_cycle_q == 6'd0) ? FirstModules
+                   : (STARVE_CASE && second_window)        ? SecondModules
+                   : STARVE_CASE                           ? '0
+                   :                                         '1;
 
   assign demand = (LatencyClass ? demand_i & ~quiet : demand_i) & case_mask;
-  assign idle   = (LatencyClass ? idle_i & ~quiet   : idle_i) & {NumModules{!SHARED_CASE}};
-  assign hint   = (LatencyClass ? hint_i & ~quiet   : hint_i) & {NumModules{!SHARED_CASE}};
+  assign idle   = (LatencyClass ? idle_i & ~quiet   : idle_i) & {NumModules{!(SHARED_CASE || STARVE_CASE)}};
+  assign hint   = (LatencyClass ? hint_i & ~quiet   : hint_i) & {NumModules{!(SHARED_CASE || STARVE_CASE)}};
   assign freeze   = LatencyClass ? '0 : freeze_i;
   assign fallback = LatencyClass ? '0 : fallback_i;
 
@@ -287,6 +338,7 @@ module bdt_formal_harness
   always @(posedge clk_i) begin
     assume (cfg_valid);
     if (SHARED_CASE) assume (domain_cfg == SharedCaseCfg);
+    if (STARVE_CASE) assume (domain_cfg == StarveCaseCfg);
     if (LatencyClass) begin
       assume (aging_threshold >= age_t'(AGING_MIN));
       assume (aging_threshold <= age_t'(AGING_MAX));
@@ -741,6 +793,10 @@ module bdt_formal_harness
           cover (reversed_down);
         end
         cover (fallback_step);
+      end else if (STARVE_CASE) begin
+        // Module 6, with no eligible request ahead of it, still open 48
+        // cycles after it was registered
+        cover (open[6] && !grant[6] && wait_cycles[6] >= WaitWidth'(LatencyBound));
       end else begin
         cover (&granted_q);
         cover ((grant & grant_on & at_all_up_budgets & wide) != '0);

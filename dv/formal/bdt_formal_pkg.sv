@@ -1,5 +1,5 @@
 // ============================================================================
-// bdt_formal_pkg.sv : progressive row of the formal harnesses
+// bdt_formal_pkg.sv : progressive row and B2 floorplan of the harnesses
 // ============================================================================
 
 package bdt_formal_pkg;
@@ -17,6 +17,25 @@ package bdt_formal_pkg;
                  sub_count: sub_count_t'(FormalProgCount)};
     end
     return map;
+  endfunction
+
+  // Review case B2: module shared lies in domains 0 and 1, and the other
+  // ten, in ascending number, are five certain modules of domain 0 and five
+  // of domain 1. Domains 2 and 3 hold no module.
+  function automatic floorplan_t formal_b2_floorplan(input int unsigned shared);
+    module_map_t map;
+    int unsigned placed;
+    map    = '0;
+    placed = 0;
+    for (int unsigned m = 0; m < FormalModules; m++) begin
+      if (m == shared) begin
+        map[m] = in_domains(2, 0, 1);
+      end else begin
+        map[m] = in_domains(1, (placed < 5) ? 0 : 1);
+        placed++;
+      end
+    end
+    return build_floorplan(map, FormalModules);
   endfunction
 
 endpackage

@@ -408,6 +408,75 @@ module bdt_formal_sim;
     repeat (4) @(negedge clk);
   endtask
 
+  // Modules 6 and 8 are shared by domains 0 and 1, modules 0, 1 and 9 are
+  // certain in domain 0 and 2, 3 and 10 in domain 1, all at weight 1
+  // against budgets of 1, so every grant closes its domains for a window.
+  // The certain modules of domain 0 and then those of domain 1 keep the two
+  // shared modules out until module 6 is urgent. Module 8, registered in
+  // the same cycle, is urgent only once module 6 is in flight, and then
+  // waits for the step of module 6 to leave the window.
+  localparam int unsigned PairSecondCycle = 23;
+
+  task automatic run_starved_pair();
+    logic [NumModules-1:0] first_modules;
+    logic [NumModules-1:0] second_modules;
+    module_id_t            id;
+    int unsigned           registered;
+    int unsigned           granted;
+    first_modules  = NumModules'(11'b011_0100_0011);
+    second_modules = NumModules'(11'b100_0000_1100);
+    domain_cfg     = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      domain_cfg[d].normal   = '{up: 8'd1, down: 8'd1, window_up: 10'd1, window_down: 10'd1};
+      domain_cfg[d].fallback = domain_cfg[d].normal;
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        id                            = FormalFloorplan[d][e].module_id;
+        domain_cfg[d].order[e]        = entry_id_t'(e);
+        domain_cfg[d].entry[e].enable = FormalFloorplan[d][e].valid
+                                     && !(d >= 1 && id == module_id_t'(9))
+                                     && !(d == 2 && id == module_id_t'(8))
+                                     && !(d == 3 && id == module_id_t'(10));
+        if (FormalFloorplan[d][e].valid && d < 2
+            && !(id inside {module_id_t'(4), module_id_t'(5), module_id_t'(7)})) begin
+          domain_cfg[d].entry[e].weight = weight_t'(1);
+        end
+      end
+    end
+    aging_threshold = age_t'(AgingClassMax);
+    module_cfg      = '0;
+    latency_class   = 1'b1;
+    requested       = '0;
+    registered      = 0;
+    granted         = 0;
+    #0;
+    if (!cfg_valid) begin
+      $display("TEST FAILED: directed configuration breaks the commit rules");
+      $fatal(1);
+    end
+    repeat (ResetCycles) @(negedge clk);
+    rst_n = 1'b1;
+    for (int unsigned c = 1; c <= 2 * CaseCycles && granted == 0; c++) begin
+      demand = '0;
+      if (c == 1) demand = first_modules;
+      if (c == PairSecondCycle) demand = second_modules;
+      for (int unsigned m = 0; m < NumModules; m++) begin
+        if (req[m].valid) requested[m] = 1'b1;
+        if (requested[m]) demand[m] = 1'b0;
+      end
+      @(posedge clk);
+      if (req[8].valid && registered == 0) registered = c;
+      if (grant != '0) $display("cycle %0d: grants %b", c, grant);
+      if (grant[8]) granted = c;
+      @(negedge clk);
+    end
+    if (registered == 0 || granted == 0) begin
+      $display("TEST FAILED: module 8 not registered and granted in %0d cycles", 2 * CaseCycles);
+      $fatal(1);
+    end
+    $display("module 8 registered in cycle %0d and granted in cycle %0d, %0d cycles later",
+             registered, granted, granted - registered);
+  endtask
+
   string       test_name;
   int unsigned seed;
 
@@ -435,6 +504,7 @@ module bdt_formal_sim;
       "props":           run_props();
       "shared_case":     run_shared_case();
       "fallback_bypass": run_fallback_bypass();
+      "starved_pair":    run_starved_pair();
       default: begin
         $display("TEST FAILED: unknown test '%s'", test_name);
         $fatal(1);

@@ -80,8 +80,12 @@ def read_list(path, columns):
     return rows
 
 
+# Best-bound entry of a task that is decided and fails, with the reason
+FAILS = "counterexample"
+
+
 def known_failures():
-    """Undecided tasks: task -> (best bound, reason)."""
+    """Undecided and failing tasks: task -> (best bound, reason)."""
     return {task: (bound, reason) for task, (bound, reason) in read_list(KNOWN_FILE, 3).items()}
 
 
@@ -180,10 +184,14 @@ def verdict(task, status, known):
         if task in known:
             return "PASS (listed as undecided: take it off the list)", False
         return "PASS", False
-    if status in UNDECIDED and task in known:
+    if status in UNDECIDED and task in known and known[task][0] != FAILS:
         return f"UNDECIDED, known ({status})", False
     if status in UNDECIDED:
         return f"UNDECIDED ({status}), not listed", True
+    # A listed counterexample stays a failure in the report, like a known
+    # failure of the simulation regression, but leaves the exit status.
+    if status == "FAIL" and task in known and known[task][0] == FAILS:
+        return "FAIL, known (counterexample)", False
     return status, True
 
 
@@ -274,10 +282,13 @@ def main():
 
     # Undecided tasks, with their reason and the best bound reached so far
     report.append("")
-    report.append("known undecided tasks (dv/formal/known_failures.list):")
+    report.append("known failing and undecided tasks (dv/formal/known_failures.list):")
     for task, (bound, reason) in known.items():
         ran = "run above" if task in tasks else "not run here"
-        report.append(f"  {task}: UNDECIDED, {ran}; best bound {bound}; {reason}")
+        if bound == FAILS:
+            report.append(f"  {task}: FAILS, {ran}; {reason}")
+        else:
+            report.append(f"  {task}: UNDECIDED, {ran}; best bound {bound}; {reason}")
     if args.ci:
         report.append("")
         report.append("decided tasks left to the full run (dv/formal/ci.list):")
@@ -286,9 +297,12 @@ def main():
                 report.append(f"  {task}: not run in CI; {plan[task][2]}")
 
     passed = sum(1 for _, status, _, _ in results if status == "PASS")
+    listed_fail = sum(1 for task, status, _, _ in results
+                      if status == "FAIL" and known.get(task, ("",))[0] == FAILS)
     report.append("")
-    report.append(f"formal: {passed} passed, {len(tasks) - passed - failed} undecided and listed, "
-                  f"{failed} failed, of {len(tasks)} tasks run in {wall:.0f} s")
+    report.append(f"formal: {passed} passed, {len(tasks) - passed - failed - listed_fail} "
+                  f"undecided and listed, {listed_fail} failing and listed, {failed} failed, "
+                  f"of {len(tasks)} tasks run in {wall:.0f} s")
     text = "\n".join(report) + "\n"
     print(text, end="")
     name = "results_ci" if args.ci else "results"

@@ -1,0 +1,15 @@
++incdir+rtl
+rtl/bdt_pkg.sv
+rtl/bdt_gate_fsm.sv
+rtl/bdt_prog_seq.sv
+rtl/bdt_avail.sv
+rtl/bdt_adm_queue.sv
+rtl/bdt_adm_window.sv
+rtl/bdt_adm_grant.sv
+rtl/bdt_adm_aging.sv
+rtl/bdt_adm_bypass.sv
+rtl/bdt_admission.sv
+dv/formal/bdt_formal_pkg.sv
+dv/formal/bdt_formal_dut.sv
+dv/formal/bdt_formal_cfg_check.sv
+dv/formal/bdt_formal_b2_sim.sv
