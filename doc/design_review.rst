@@ -395,3 +395,73 @@ weights and the others from the rules.
      - low
      - Moot, because the block is removed by F4.
      - none needed
+
+6. Review of the queue scan rebuild
+===================================
+
+The S1 scan was rebuilt in position order, with the entries gathered into
+scan slots from registered copies of the order and the heads, prefix sums,
+one set of rooms per domain, a first-failure search and a scatter back to
+the entries. The new structure was read against
+the admission rules for cases in which it would accept or move heads
+differently, or miss its area or timing budget. The table lists the
+findings.
+
+.. list-table:: Scan rebuild findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - Q1
+     - Budgets up = down = 40, window_up = 20, window_down = 40, an empty
+       history and a certain OFF of weight 15 granted by S2 (h = -15).
+       Certain ONs of weights 12 and 10 are pending at positions 3 and 4
+       with the head at 3. The rules accept position 3 and stop at 4,
+       because a window that holds the new step may leave h out. Rooms of
+       up and window_up - h accept both, a step of +22 against a window
+       budget of 20.
+     - high
+     - The per-cycle rooms are min(up, window_up) and min(down,
+       window_down), for the scan and the urgent entry alike.
+     - adm_directed / q1_window_room_up and q1_window_room_down; assertion
+       ``ScanMatchesRules`` of the queue under every test
+   * - Q2
+     - A commit permutes a queue order, or an L2 bank at rest loads an
+       effective enable that adds a candidate in one domain and changes its
+       class in another. The rules accept nothing in that cycle in those
+       domains. An order copy loaded only at a commit would scan under the
+       old or the new order.
+     - high
+     - The copies of the order, classes and candidates load every cycle,
+       and a cycle in which they differ from the live values accepts
+       nothing and holds the heads.
+     - top / q2_commit_permutes_order and q2_effective_enable_load
+   * - Q3
+     - Prefix levels in carry-save, a head correction, a room adder after
+       the step tree and two crossbars add up to more logic than the flat
+       trees that missed the clock.
+     - high
+     - The slots are gathered already rotated to their heads, the selects
+       come from registers, and the step and the certain total reach the
+       compares through rooms formed once per domain beside the prefix
+       networks.
+     - path table of ``make synth`` in the README
+   * - Q4
+     - Four 12-entry queues of about 8,000 cells and the rest of the block
+       exceed the 60,000-cell layout limit.
+     - medium
+     - A queue budget of about 12,000 cells, and layout unit by unit from
+       the one configuration and SDC when the reduced size is larger.
+     - cells per unit in ``make synth``; ``make pnr``
+   * - Q5
+     - Two superseded rules (heads moved in S2, and the accepted bound
+       charged instead of the exact S2 step) were left in the architecture.
+     - medium
+     - Both rules now read as the interface states them, heads at the end
+       of S1 and the exact step.
+     - the V1 and head tests, unchanged: top_cfg / v1_alternate_acceptance,
+       adm_directed / aging_shared and the adm random tests

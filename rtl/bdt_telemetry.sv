@@ -49,20 +49,19 @@ module bdt_telemetry
   // Input registers
   // ==========================================================================
 
-  // Denied counts and steps come late in the admission cycle, so each event
-  // is registered before it reaches a counter and lands one cycle later.
-  denied_t [NUM_DOMAINS-1:0] denied_q;
+  // Steps come late in the admission cycle, so each event is registered
+  // before it reaches a counter and lands one cycle later. The admission
+  // queues register their denied entries themselves, so denied counts
+  // arrive a cycle after their scan and go straight to the counters.
   sum_t    [NUM_DOMAINS-1:0] step_q;
   logic    [NUM_DOMAINS-1:0] throttled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      denied_q    <= '0;
       step_q      <= '0;
       throttled_q <= '0;
     end else begin
-      denied_q <= denied_i;
-      step_q   <= step_i;
+      step_q <= step_i;
       for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
         throttled_q[d] <= throttle_i[d] != ThrottleNone;
       end
@@ -85,7 +84,7 @@ module bdt_telemetry
       rise = step_q[d][SumWidth-1] ? '0 : ramp_t'(step_q[d]);
       fall = step_q[d][SumWidth-1] ? ramp_t'(-step_q[d]) : '0;
 
-      denied_count_d[d]   = saturating_add(denied_count_q[d], denied_q[d]);
+      denied_count_d[d]   = saturating_add(denied_count_q[d], denied_i[d]);
       throttle_count_d[d] = saturating_add(throttle_count_q[d], denied_t'(throttled_q[d]));
       ramp_up_d[d]        = (rise > ramp_up_q[d]) ? rise : ramp_up_q[d];
       ramp_down_d[d]      = (fall > ramp_down_q[d]) ? fall : ramp_down_q[d];

@@ -91,6 +91,8 @@ package bdt_adm_bench_pkg;
     logic [MaxDomains-1:0]  freeze_q_before;
     logic [MaxDomains-1:0]  fallback_q;
     logic [MaxDomains-1:0]  fallback_q_last;
+    // Denied count of the scan before, which denied_o shows one cycle late
+    int unsigned            denied_last[MaxDomains];
     logic [MaxDomains-1:0]  fallback_q_before;
 
     // ========================================================================
@@ -272,6 +274,7 @@ package bdt_adm_bench_pkg;
       fallback_q_last   = '0;
       fallback_q_before = '0;
       cycle             = 0;
+      for (int d = 0; d < MaxDomains; d++) denied_last[d] = 0;
       trace.delete();
       model.reset();
       model.set_config(cfg_active, threshold_active);
@@ -470,9 +473,11 @@ package bdt_adm_bench_pkg;
       model.clock(drive_req, drive_off, hint_in, freeze_in, fallback_in, hold_in);
       for (int d = 0; d < int'(num_domains); d++) begin
         logic [DeniedWidth-1:0] value = dut_denied[d*DeniedWidth+:DeniedWidth];
-        if (value !== DeniedWidth'(model.denied(d))) begin
-          fail($sformatf("denied_o[%0d] %0d, model expects %0d", d, value, model.denied(d)));
+        if (value !== DeniedWidth'(denied_last[d])) begin
+          fail($sformatf("denied_o[%0d] %0d, model expects %0d from the scan before", d, value,
+                         denied_last[d]));
         end
+        denied_last[d] = model.denied(d);
       end
 
       // grants, acceptance and budgets

@@ -209,7 +209,8 @@ module bdt_admission_tb
   // ==========================================================================
 
   // Every pending entry that the scan does not accept in a cycle is one
-  // denied entry-cycle of its domain.
+  // denied entry-cycle of its domain. The queue registers its denied
+  // entries, so denied_o gives the scan of the cycle before.
   function automatic void expect_denied(input int unsigned domain, input int unsigned count,
                                         input string what);
     for (int unsigned d = 0; d < NumDomains; d++) begin
@@ -237,16 +238,17 @@ module bdt_admission_tb
     req[ModuleA] = '{valid: 1'b1, dir: DirOn};
     req[ModuleB] = '{valid: 1'b1, dir: DirOn};
     settle();
-    expect_denied(0, 1, "two requests, one fits");
+    expect_denied(0, 0, "scan of two requests not yet counted");
     tick();
     settle();
     expect_grants(1 << ModuleA, 1 << ModuleA, "first grant");
-    expect_denied(0, 0, "second request alone");
+    expect_denied(0, 1, "two requests, one fits");
     tick();
     req[ModuleA]        = '0;
     module_off[ModuleA] = 1'b0;
     settle();
     expect_grants(1 << ModuleB, 1 << ModuleB, "second grant");
+    expect_denied(0, 0, "second request alone");
     tick();
     req[ModuleB]        = '0;
     module_off[ModuleB] = 1'b0;

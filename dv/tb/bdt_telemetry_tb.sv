@@ -54,14 +54,15 @@ module bdt_telemetry_tb
   // Reference model
   // ==========================================================================
 
-  // An event of cycle t is taken into its counter at the end of t + 1. A clear
-  // in cycle a empties every counter at the end of a and drops the events of
-  // a - 1 not yet taken in.
+  // A throttle or step event of cycle t is taken into its counter at the end
+  // of t + 1. Denied counts come registered from the admission queues and
+  // are taken in at the end of the cycle they are presented. A clear in
+  // cycle a empties every counter at the end of a and drops the events not
+  // yet taken in.
   int unsigned model_denied       [NumDomains];
   int unsigned model_throttle     [NumDomains];
   int unsigned model_up           [NumDomains];
   int unsigned model_down         [NumDomains];
-  int unsigned last_denied        [NumDomains];
   bit          last_throttled     [NumDomains];
   int          last_step          [NumDomains];
 
@@ -78,7 +79,6 @@ module bdt_telemetry_tb
       model_throttle[d] = 0;
       model_up[d]       = 0;
       model_down[d]     = 0;
-      last_denied[d]    = 0;
       last_throttled[d] = 1'b0;
       last_step[d]      = 0;
     end
@@ -101,7 +101,7 @@ module bdt_telemetry_tb
   // True when some counter would reach all ones at the end of this cycle
   function automatic bit saturates_now();
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      if (model_denied[d] != CountFull && model_denied[d] + last_denied[d] >= CountFull) begin
+      if (model_denied[d] != CountFull && model_denied[d] + int'(denied[d]) >= CountFull) begin
         return 1'b1;
       end
       if (model_throttle[d] != CountFull && last_throttled[d] &&
@@ -121,12 +121,11 @@ module bdt_telemetry_tb
         model_up[d]       = 0;
         model_down[d]     = 0;
       end else begin
-        model_denied[d]   = saturating(model_denied[d], last_denied[d]);
+        model_denied[d]   = saturating(model_denied[d], int'(denied[d]));
         model_throttle[d] = saturating(model_throttle[d], last_throttled[d] ? 1 : 0);
         if (last_step[d] > 0 && last_step[d] > int'(model_up[d])) model_up[d] = last_step[d];
         if (last_step[d] < 0 && -last_step[d] > int'(model_down[d])) model_down[d] = -last_step[d];
       end
-      last_denied[d]    = int'(denied[d]);
       last_throttled[d] = (throttle[d] != ThrottleNone);
       last_step[d]      = int'(step[d]);
     end
@@ -273,7 +272,8 @@ module bdt_telemetry_tb
 
   // A clear in cycle a reads zero in a + 1 and the events of a in a + 2,
   // whether the counters were about to saturate, already full, or taking an
-  // ordinary increment in a.
+  // ordinary increment in a. The denied count of the scan in a arrives from
+  // the queue's register in a + 1.
   task automatic clear_case(input int unsigned amount, input int unsigned run,
                             input string what);
     quiet_inputs();
@@ -281,18 +281,19 @@ module bdt_telemetry_tb
     tick();
     clear = 1'b0;
     tick();
-    for (int unsigned d = 0; d < NumDomains; d++) begin
-      denied[d]   = (EntryIdWidth + 1)'(amount);
-      throttle[d] = ThrottleHeavy;
+    for (int unsigned d = 0; d < NumDomains; d++) throttle[d] = ThrottleHeavy;
+    for (int unsigned i = 0; i < run; i++) begin
+      tick();
+      for (int unsigned d = 0; d < NumDomains; d++) denied[d] = (EntryIdWidth + 1)'(amount);
     end
-    repeat (run) tick();
     clear = 1'b1;
-    for (int unsigned d = 0; d < NumDomains; d++) denied[d] = (EntryIdWidth + 1)'(1);
     tick();
     clear = 1'b0;
     quiet_inputs();
+    for (int unsigned d = 0; d < NumDomains; d++) denied[d] = (EntryIdWidth + 1)'(1);
     expect_counts(0, 0, {what, ", cycle after the clear"});
     tick();
+    quiet_inputs();
     expect_counts(1, 1, {what, ", events of the clear cycle"});
     tick();
     expect_counts(1, 1, {what, ", no later events"});
