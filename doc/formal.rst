@@ -71,7 +71,7 @@ The files below are all in ``dv/formal``.
    * - File
      - Contents
    * - ``bdt_formal_pkg.sv``
-     - Progressive row of the formal harnesses
+     - Progressive row of the formal harnesses and the B2 floorplan
    * - ``bdt_formal_dut.sv``
      - The units wired as at the top level
    * - ``bdt_formal_harness.sv``
@@ -96,6 +96,10 @@ The files below are all in ``dv/formal``.
      - Properties P1 to P6 as concurrent assertions
    * - ``bdt_formal_sim.sv``
      - Random and directed bench for the checker (bench ``formal_sim``)
+   * - ``bdt_formal_b2_sim.sv``
+     - Review case B2 over the queue orders (bench ``formal_b2``)
+   * - ``b2_orders.list``
+     - The runs of bench ``formal_b2``, kept out of the regression
    * - ``bdt_formal.sby``
      - Proof tasks
    * - ``run_formal.py``
@@ -181,7 +185,9 @@ Section 7.12 for a request with no older request ahead of it is *a* + *T* +
 it is urgent, and the windows then take up to seven cycles to clear. This
 stays within 48 cycles only for *T* <= 39. The limit is therefore the
 largest threshold for which the bound can hold at all, not a value found by
-the proof. Task ``aging_limit`` looks for a wait of 48 cycles at *T* = 40.
+the proof. Task ``aging_limit`` reaches that bound at *T* = 40 (Section 6).
+The limit takes no account of a request with an eligible request ahead of
+it, and such a request can wait past 48 cycles at *T* = 39 (Section 6).
 
 3. Properties
 =============
@@ -380,6 +386,46 @@ lists the tasks and what each one assumes.
      - P2 (``edges``), P6 (``step``) and P1 on ``step_o``
        (``budget_engine``)
 
+P5 is asserted in safety form: the request shadow counts the cycles since
+each open request was registered, and the assertion holds the count below
+48 until the grant. The latency tasks are listed below.
+
+.. list-table:: Latency tasks
+   :header-rows: 1
+
+   * - Task
+     - Configuration and demand
+     - Aging threshold
+     - Checks
+   * - ``latency``
+     - Free within the class
+     - 0 to 39
+     - P5
+   * - ``latency_case``
+     - The alternate-acceptance case (V1), demand free in the first eight
+       cycles
+     - 0 to 39
+     - P5
+   * - ``latency_pair``
+     - The two-request case of Section 6, demand in fixed windows
+     - 39
+     - P5
+   * - ``aging_limit``
+     - The two-request case of Section 6, demand in fixed windows
+     - 40
+     - Cover of module 6 still open 48 cycles after it was registered
+
+An unbounded proof of P5 was planned as a k-induction on this counter, with
+invariants that tie each count to the age of its request in
+``bdt_adm_aging``, to the urgency register and to the window history of
+``bdt_adm_window``, on a top in which the gating state machines are
+replaced by free requests that follow the rules proved by the
+``requests_*`` tasks. While the invariants were being derived from the bound
+of Section 7.12, the two-request case of Section 6 turned up, and BMC and
+simulation confirm that it breaks P5 inside the class. No induction can
+prove a property that fails, so the invariants and the reduced top were not
+built, and ``latency`` stays a BMC of depth 61.
+
 The engine lemmas read registers and signals inside ``bdt_adm_queue``,
 ``bdt_adm_window`` and ``bdt_adm_bypass`` by hierarchical name, and the
 availability invariants read the gating state machines and the sequencer,
@@ -424,14 +470,20 @@ task leave the target's exit status at 0.
    * - UNDECIDED, not listed
      - Time-out or unknown result of any other task
      - Yes
+   * - FAIL, known
+     - A counterexample of a task that ``known_failures.list`` gives with
+       the bound ``counterexample`` and the reason
+     - No
    * - FAIL, ERROR, NOT RUN
-     - A counterexample, an unreached cover, a tool error, or a task not
-       started within the budget, listed or not
+     - Any other counterexample, an unreached cover, a tool error, or a task
+       not started within the budget, listed or not
      - Yes
 
-Every run ends with the listed undecided tasks, each with its best bound
-and reason, whether it was run or not, so an undecided task is never shown
-as a pass. The CI run also names every decided task it leaves to the full
+Every run ends with the listed failing and undecided tasks, each with its
+best bound and reason, whether it was run or not, so neither is ever shown
+as a pass. A listed counterexample keeps its FAIL in the table, like a known
+failure of the simulation regression, and leaves the exit status alone so
+that the other tasks still gate the run. The CI run also names every decided task it leaves to the full
 run, with the reason from ``ci.list``. ``run_formal.py`` stops with an
 error when a task of the ``.sby`` file is missing from ``ci.list`` or a
 listed task does not exist.
@@ -462,10 +514,12 @@ logged run of each task in this round, the CI run above and runs of one or
 two tasks at a time. Tasks marked NOT RUN were not run in this round.
 Their last results, from the round before, are PASS for ``requests_open``
 (503 seconds), ``requests_kept`` (218), ``b2_aging`` (487), and the three
-cover tasks, and a time-out after frame 50 for ``latency`` and
-``aging_limit``. ``b2_free`` was run outside ``run_formal.py`` with longer
-time-outs (Section 9). Seconds are the solver's wall-clock time on a
-shared machine.
+cover tasks, and a time-out after frame 50 for ``latency``. ``b2_free`` was
+run outside ``run_formal.py`` with longer time-outs (Section 9). The rows of
+``latency_case``, ``latency_pair``, ``aging_limit``, ``b2_first`` and
+``b2_last`` are from runs of one or two tasks at a time on the design with
+the admission queue scanned in position order. Seconds are the solver's
+wall-clock time on a shared machine.
 
 .. Generated by run_formal.py from the last logged run of each task.
 
@@ -670,13 +724,18 @@ shared machine.
    * - ``latency_case``
      - abc bmc3
      - 61
-     - 124
+     - 218
      - PASS
-   * - ``aging_limit``
+   * - ``latency_pair``
      - abc bmc3
      - 61
-     - 0
-     - NOT RUN
+     - 440
+     - FAIL, known (counterexample), last step checked 51
+   * - ``aging_limit``
+     - smtbmc yices
+     - 56
+     - 157
+     - PASS
    * - ``cover_safety``
      - smtbmc yices
      - 30
@@ -690,12 +749,12 @@ shared machine.
    * - ``b2_first``
      - abc bmc3
      - 61
-     - 280
+     - 310
      - PASS
    * - ``b2_last``
      - abc bmc3
      - 61
-     - 269
+     - 318
      - PASS
    * - ``b2_aging``
      - abc bmc3
@@ -823,11 +882,64 @@ cycles free, and holds to depth 61. The simulation test ``shared_case``
 replays the original trace: module 0 is granted in cycle 3 and module 6,
 which waited forever before the fix, in cycle 11.
 
-Task ``aging_limit`` runs the latency property with the aging threshold
-fixed at 40, one above the class. It neither found a wait of more than 48
-cycles nor excluded one: frames 0 to 50 hold, which is before any request
-can have waited 48 cycles, and frame 51 did not finish in 20 minutes. The
-limit of 39 therefore rests on the bound of Section 7.12 alone.
+P5 fails inside the latency class when two requests starve together. The
+two-request case has the configuration below, which meets the commit rules,
+and an aging threshold of 39.
+
+.. list-table:: Two-request case
+   :header-rows: 1
+
+   * - Modules
+     - Enabled domains
+     - Weight
+     - Demand
+   * - 6 and 8
+     - 0 and 1
+     - 1
+     - First cycle after reset
+   * - 0, 1 and 9
+     - 0
+     - 1
+     - First cycle after reset
+   * - 2, 3 and 10
+     - 1
+     - 1
+     - Cycle 23, 24 or 25
+   * - 4, 5 and 7
+     - All of their own
+     - 0
+     - None
+
+Every budget of domains 0 and 1, normal and fallback, is 1, so each grant
+closes its domains for a whole window. Modules 0, 1, 6, 8 and 9 are
+registered in cycle 2. Domain 0 scans its certain modules first and grants
+modules 0, 1 and 9 in cycles 3, 11 and 19, and modules 2, 3 and 10,
+registered in cycle 24, keep domain 1 closed from cycle 25 to 48, so neither
+shared module is accepted by both domains in the same cycle. Module 6
+reaches age 39 in cycle 41, is urgent from cycle 42 and is granted in cycle
+49, once the step of module 10 has left the window of domain 1. Module 8,
+behind module 6 in the aging order, becomes urgent only after module 6 is in
+flight and must then wait for the step of module 6 to leave the windows. It
+is still open in cycle 50, 48 cycles after it was registered, which breaks
+P5. The simulation test ``starved_pair`` of bench ``formal_sim`` replays
+this trace, and the checker's latency assertion fails for module 8 in cycle
+50. Task ``latency_pair`` lets the solver choose the demand cycles within
+the windows of the table and finds a trace of the same kind (Section 5).
+
+The wait lies within the bound of Section 7.12 for *Q* = 1, *a* + *T* + 18,
+but not within 48 cycles. The threshold limit of 39 is derived from the bound
+with *Q* = 0 only, so the class as the interface specification states it
+does not support the 48-cycle target. The case suggests that the limit must
+fall by a window for each further request that can starve with the first;
+no such limit was derived or checked here.
+
+Task ``aging_limit`` runs the same case at *T* = 40, one above the class,
+and covers module 6 still open 48 cycles after it was registered. The cover
+is reached at step 51: module 6, with no eligible request ahead of it, is
+registered in cycle 2 and granted in cycle 51, at the bound *a* + *T* + 9 of
+Section 7.12. A request with no eligible request ahead of it therefore
+misses 48 cycles at *T* = 40. That it meets them for *T* <= 39 rests on the
+reasoning of Section 7.12 and is not proved here.
 
 7. Review case B2
 =================
@@ -882,10 +994,47 @@ grants one module of each domain every 8 cycles from cycle 3, grants R in
 cycle 27 and the last two modules in cycle 43. The longest wait is
 therefore 41 cycles, the figure of Section 7.12 for the best order, and the
 review's 81 cycles do not occur. ``b2_first``, ``b2_last`` and ``b2_aging``
-hold to depth 61. ``b2_free`` was not run in this round; an earlier run on the
-design before the exact S2 step was undecided in 20 minutes, so B2 is
-proved for the identity order only. The B2 harness ties the fallback and
-count inputs of ``bdt_formal_dut`` low and has no progressive row.
+hold to depth 61. The B2 harness ties the fallback and count inputs of
+``bdt_formal_dut`` low and has no progressive row.
+
+``b2_free`` was not run in this round. An earlier run was undecided
+(Section 9), so B2 with every order is decided by enumeration instead. With
+the inputs fixed as above, the case has no free input but its configuration,
+so one simulation per configuration, run until every module is granted,
+decides it without a bound on depth. Bench ``formal_b2``
+(``bdt_formal_b2_sim.sv``) drives ``bdt_formal_dut`` on the B2 floorplan and
+fails when a request waits past 48 cycles, when a request is lost, or when
+the eleven requests are not registered in one cycle. The enumeration rests on
+the three reductions below, each argued from the design rather than proved.
+
+.. list-table:: Reductions of the B2 enumeration
+   :header-rows: 1
+
+   * - Space
+     - Enumerated
+     - Argument
+   * - Aging threshold
+     - 0 to 48
+     - Every request is registered in one cycle *a* and is urgent in
+       *a* + *T* + 1 at the earliest, so no threshold of 48 or more changes
+       a grant up to cycle *a* + 48.
+   * - Level
+     - 1
+     - Every weight and budget of domains 0 and 1 is the level, and every
+       check compares sums of weights with a budget, so the outcome of each
+       check is the same at every level while no sum overflows (at most 6
+       weights of 31 in a scan sum).
+   * - Queue orders
+     - The 120 orders of each domain with the shared module at position 0
+     - R is the only shared entry, so the scan visits it after every
+       certain entry wherever it sits. A head lies at a certain entry or
+       just after one, so the certain entries visited from it are the same
+       whatever position R takes.
+
+The enumeration runs 120 x 120 x 49 = 705,600 configurations in three parts
+(``dv/formal/b2_orders.list``, run with ``python3 dv/run_tests.py
+--regression dv/formal/b2_orders.list``). RESULT_ORDERS. Test ``sample`` of
+the same bench checks the reductions at random: RESULT_SAMPLE.
 
 8. Random simulation of the checker
 ===================================
@@ -916,6 +1065,9 @@ runs the tests below under ``make test``.
      - A bypass wake charged against the normal set while the window still
        holds a step taken under a fallback set with a larger
        ``window_down`` (Section 6)
+   * - ``starved_pair``
+     - The two-request case of Section 6 at an aging threshold of 39, with
+       the certain modules of domain 1 demanding in cycle 23
 
 Six of the seven tests of the bench pass (``make test RUN_ARGS="--bench
 formal_sim"``, seeds 1 to 5 of ``props`` and ``shared_case``), and
@@ -987,17 +1139,15 @@ The following is not proved, or is proved only in part.
   programmable sub-entry counts: ``abc pdr`` reached frame 21 in 20
   minutes. It was proved, unbounded, on the design before them.
   ``step`` and ``budget`` assume it.
-* P5 is undecided over the class of Section 7.12. ``abc bmc3`` found no
-  counterexample to depth 50, and frame 51, the first in which a wait of
-  48 cycles is possible, did not finish in 20 minutes (run in the round
-  before, without the progressive row). ``abc pdr`` on the same task
-  reached frame 11 in 12 minutes without a result and was stopped. A
-  second attempt, with a wait counter tied by invariants to the ages of
-  the aging unit and with the gating state machines replaced by the
-  request protocol, was not made. The directed case ``latency_case`` and
-  B2 in the identity order hold to depth 61. The latency tasks have no
-  progressive row, no freeze and no fallback, although the class of
-  Section 7.12 includes the progressive row and the fallback budgets.
+* P5 does not hold over the class of Section 7.12. The two-request case
+  of Section 6 breaks it at an aging threshold of 39 (``latency_pair``,
+  ``starved_pair``), so the unbounded proof that was planned cannot exist
+  for the class as it stands. ``latency`` itself, with the configuration
+  free, stays undecided: ``abc bmc3`` found no counterexample to depth 50
+  in the round before, and frame 51 did not finish in 20 minutes. The
+  latency tasks have no progressive row, no freeze and no fallback,
+  although the class of Section 7.12 includes the progressive row and the
+  fallback budgets. A wider class cannot remove the counterexample.
 * B2 with every order, the level and the aging threshold free
   (``b2_free``) is undecided. ``abc bmc3`` holds frames 0 to 50 and did
   not finish frame 51 in a run of 31 minutes, and ``smtbmc bitwuzla``

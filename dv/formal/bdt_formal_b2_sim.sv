@@ -110,9 +110,9 @@ module bdt_formal_b2_sim;
         order[i] = order[j];
         order[j] = swap;
         for (int unsigned k = 0; k < (NumEntries - 1 - i) / 2; k++) begin
-          swap                         = order[i+1+k];
-          order[i+1+k]                 = order[NumEntries-1-k];
-          order[NumEntries-1-k]        = swap;
+          swap                  = order[i+1+k];
+          order[i+1+k]          = order[NumEntries-1-k];
+          order[NumEntries-1-k] = swap;
         end
       end
     end
@@ -235,7 +235,50 @@ module bdt_formal_b2_sim;
     end
   endtask
 
-  string test_name;
+  // Random configurations over every order of both domains, every threshold
+  // from 0 to the bound and every level, +samples of them
+  task automatic run_sample();
+    int unsigned samples;
+    int unsigned order0;
+    int unsigned order1;
+    int unsigned threshold;
+    int unsigned level;
+    int unsigned longest;
+    int unsigned failures;
+    if (!$value$plusargs("samples=%d", samples)) samples = 1000;
+    failures = 0;
+    list_permutations();
+    for (int unsigned n = 0; n < samples; n++) begin
+      order0    = $urandom % Orders;
+      order1    = $urandom % Orders;
+      threshold = $urandom % (AgingLast + 1);
+      level     = 1 + $urandom % ((1 << WeightWidth) - 1);
+      run_case(weight_t'(level), order0, order1, threshold, longest);
+      if (!cfg_valid) begin
+        $display("TEST FAILED: configuration breaks the commit rules");
+        $fatal(1);
+      end
+      if (longest > worst) worst = longest;
+      if (longest > LatencyBound) begin
+        failures++;
+        if (failures <= 10) begin
+          $display("orders %0d and %0d, threshold %0d, level %0d: wait %0d", order0, order1,
+                   threshold, level, longest);
+        end
+      end
+    end
+    $display("FIGURE b2_sample_runs %0d", runs);
+    $display("FIGURE b2_sample_worst_wait %0d", worst);
+    $display("b2_sample: %0d configurations, longest wait %0d cycles, %0d above %0d", runs, worst,
+             failures, LatencyBound);
+    if (failures != 0) begin
+      $display("TEST FAILED: %0d configurations wait past %0d cycles", failures, LatencyBound);
+      $fatal(1);
+    end
+  endtask
+
+  string       test_name;
+  int unsigned seed;
 
   initial begin
     rst_n           = 1'b0;
@@ -244,8 +287,11 @@ module bdt_formal_b2_sim;
     worst           = 0;
     runs            = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
     case (test_name)
       "orders": run_orders();
+      "sample": run_sample();
       default: begin
         $display("TEST FAILED: unknown test '%s'", test_name);
         $fatal(1);

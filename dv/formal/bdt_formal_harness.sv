@@ -300,9 +300,11 @@ module bdt_formal_harness
                    : STARVE_CASE                           ? '0
                    :                                         '1;
 
+  localparam bit Directed = SHARED_CASE || STARVE_CASE;
+
   assign demand = (LatencyClass ? demand_i & ~quiet : demand_i) & case_mask;
-  assign idle   = (LatencyClass ? idle_i & ~quiet   : idle_i) & {NumModules{!(SHARED_CASE || STARVE_CASE)}};
-  assign hint   = (LatencyClass ? hint_i & ~quiet   : hint_i) & {NumModules{!(SHARED_CASE || STARVE_CASE)}};
+  assign idle   = (LatencyClass ? idle_i & ~quiet   : idle_i) & {NumModules{!Directed}};
+  assign hint   = (LatencyClass ? hint_i & ~quiet   : hint_i) & {NumModules{!Directed}};
   assign freeze   = LatencyClass ? '0 : freeze_i;
   assign fallback = LatencyClass ? '0 : fallback_i;
 
