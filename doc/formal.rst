@@ -20,8 +20,8 @@ The progressive map of the formal harnesses has one used row: module 7,
 which is shared by domains 2 and 3, walks through three sub-entries. The
 row and its count are defined once, in ``bdt_formal_pkg.sv``. Every other
 module gates as a single entry. The latency tasks use no progressive row,
-because the latency class of Section 7.12 of the interface specification
-is stated for single requests.
+although the latency class of Section 7.12 of the interface specification
+takes it in with each step as a request of its own (Section 9).
 
 The active configuration is a free constant: the solver picks every weight,
 budget, enable, queue order, the aging threshold and every module settle
@@ -421,8 +421,8 @@ invariants that tie each count to the age of its request in
 ``bdt_adm_window``, on a top in which the gating state machines are
 replaced by free requests that follow the rules proved by the
 ``requests_*`` tasks. While the invariants were being derived from the bound
-of Section 7.12, the two-request case of Section 6 turned up, and BMC and
-simulation confirm that it breaks P5 inside the class. No induction can
+of Section 7.12, the two-request case of Section 6 was found by reasoning,
+and BMC and simulation confirm that it breaks P5 inside the class. No induction can
 prove a property that fails, so the invariants and the reduced top were not
 built, and ``latency`` stays a BMC of depth 61.
 
@@ -492,9 +492,9 @@ The CI set holds the trees, the scan lemma tasks (``budget_sum_*``,
 ``budget_room_*`` and ``budget_scan``), ``budget_order``, ``budget``,
 ``requests_grant``, ``available``, ``step``, ``latency_case``,
 ``b2_first`` and ``b2_last``, 36 tasks in all. ``requests_open`` and
-``requests_kept``, which take about 10 minutes each alone, the three cover
-tasks and ``b2_aging`` run only in the full run, and the undecided tasks
-are reported from the list.
+``requests_kept``, which take about 10 minutes each alone, the four cover
+tasks, ``b2_aging`` and the failing ``latency_pair`` run only in the full
+run, and the undecided tasks are reported from the list.
 
 The CI set was run once in this round through ``make formal-ci
 FORMAL_JOBS=3``, with three jobs because the machine was shared with other
@@ -830,6 +830,9 @@ step listed below.
      - OFF grant of an open OFF request
      - 9
 
+In this round the one cover of ``aging_limit``, module 6 of the two-request
+case still open 48 cycles after it was registered, was reached at step 51.
+
 6. Cases
 ========
 
@@ -926,10 +929,10 @@ this trace, and the checker's latency assertion fails for module 8 in cycle
 50. Task ``latency_pair`` lets the solver choose the demand cycles within
 the windows of the table and finds a trace of the same kind (Section 5).
 
-The wait lies within the bound of Section 7.12 for *Q* = 1, *a* + *T* + 18,
-but not within 48 cycles. The threshold limit of 39 is derived from the bound
-with *Q* = 0 only, so the class as the interface specification states it
-does not support the 48-cycle target. The case suggests that the limit must
+Section 7.12 bounds this request by *a* + *T* + 18 with *Q* = 1 (cycle 59
+here), so the case breaks the 48-cycle target, not that bound. The threshold
+limit of 39 is derived from the bound with *Q* = 0 only, so the class as the
+interface specification states it does not support the 48-cycle target. The case suggests that the limit must
 fall by a window for each further request that can starve with the first;
 no such limit was derived or checked here.
 
@@ -1005,7 +1008,7 @@ decides it without a bound on depth. Bench ``formal_b2``
 (``bdt_formal_b2_sim.sv``) drives ``bdt_formal_dut`` on the B2 floorplan and
 fails when a request waits past 48 cycles, when a request is lost, or when
 the eleven requests are not registered in one cycle. The enumeration rests on
-the three reductions below, each argued from the design rather than proved.
+the four reductions below, each argued from the design rather than proved.
 
 .. list-table:: Reductions of the B2 enumeration
    :header-rows: 1
@@ -1030,11 +1033,29 @@ the three reductions below, each argued from the design rather than proved.
        certain entry wherever it sits. A head lies at a certain entry or
        just after one, so the certain entries visited from it are the same
        whatever position R takes.
+   * - Module settings
+     - 0
+     - With demand high and idle low from the first cycle, each module
+       makes only its ON request, and the settle field delays only
+       ``available_o``.
 
-The enumeration runs 120 x 120 x 49 = 705,600 configurations in three parts
-(``dv/formal/b2_orders.list``, run with ``python3 dv/run_tests.py
---regression dv/formal/b2_orders.list``). RESULT_ORDERS. Test ``sample`` of
-the same bench checks the reductions at random: RESULT_SAMPLE.
+Test ``orders`` runs the 120 x 120 x 49 = 705,600 configurations in three
+parts (``dv/formal/b2_orders.list``). Every configuration registers the
+eleven requests in one cycle and grants them all, and the longest wait is 41
+cycles in each part, the figure of the identity order. Test ``sample`` of
+the same bench checks the reductions at random over every order of both
+domains, every threshold from 0 to 48 and every level from 1 to 31, and
+50,000 configurations also wait at most 41 cycles. Parts 2 and 3 and the
+sample were run through ``python3 dv/run_tests.py --regression`` with that
+list, and part 1 from the binary of the bench built the same way, on the
+design with the admission queue scanned in position order. Each part takes
+about 15 minutes on a shared machine. As a check of the bench, a copy with
+the bound set to 40 failed all 50 configurations of a short sample; the copy
+was not kept.
+
+B2 is therefore decided for every order, level and threshold, on the
+reductions above, with no depth bound. The formal task ``b2_free`` itself
+stays undecided.
 
 8. Random simulation of the checker
 ===================================
@@ -1069,10 +1090,13 @@ runs the tests below under ``make test``.
      - The two-request case of Section 6 at an aging threshold of 39, with
        the certain modules of domain 1 demanding in cycle 23
 
-Six of the seven tests of the bench pass (``make test RUN_ARGS="--bench
-formal_sim"``, seeds 1 to 5 of ``props`` and ``shared_case``), and
-``fallback_bypass`` fails as the known failure of Section 6. The table
-gives the traffic that each seed of ``props`` passes through the checker.
+Seven of the eight tests of the bench pass (``make test RUN_ARGS="--bench
+formal_sim"``, seeds 1 to 5 of ``props``, ``shared_case`` and
+``fallback_bypass``), and ``starved_pair`` fails as the known failure of
+Section 6, on the design with the admission queue scanned in position
+order. The table gives the traffic that each seed of ``props`` passes
+through the checker. The latency-class episodes of ``props`` never met the
+two-request case, so random traffic at these rates is a weak check of P5.
 
 .. list-table:: Traffic of the props test
    :header-rows: 1
@@ -1148,10 +1172,14 @@ The following is not proved, or is proved only in part.
   latency tasks have no progressive row, no freeze and no fallback,
   although the class of Section 7.12 includes the progressive row and the
   fallback budgets. A wider class cannot remove the counterexample.
-* B2 with every order, the level and the aging threshold free
-  (``b2_free``) is undecided. ``abc bmc3`` holds frames 0 to 50 and did
-  not finish frame 51 in a run of 31 minutes, and ``smtbmc bitwuzla``
-  reached step 14 in 3 minutes and was stopped.
+* B2 with every order, the level and the aging threshold free is decided
+  by enumeration in simulation (Section 7), which rests on four
+  reductions argued from the design. Levels other than 1 and orders with
+  the shared module elsewhere are only sampled at random, and thresholds
+  above 48 and settle fields other than 0 are not run. The formal task
+  ``b2_free`` is undecided: ``abc bmc3`` holds frames 0 to 50 and did not
+  finish frame 51 in a run of 31 minutes, and ``smtbmc bitwuzla`` reached
+  step 14 in 3 minutes and was stopped.
 * The commit hold and the commit swap are tied off. Freeze and fallback are
   free inputs, not the droop loop itself, and the activity monitors are
   replaced by free demand, idle and hint.

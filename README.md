@@ -155,7 +155,7 @@ measured each one. Test names are given as bench / test.
 | Droops of 3 or more samples caught | 9,157 of 9,157 and 9,148 of 9,148 on two seeds | every one | `make test` (droop / droops) |
 | Worst per-cycle current step per domain on the power-virus trace | at least 4.00 times lower than ungoverned (domain 5), in both shipped builds | at least 3 times lower | `make test` (virus / power_virus, virus_reduced / power_virus) |
 | Last grant of the review's shared-module case at 4 domains and 6 entries | 41 cycles from request | 48 cycles | `make test` (adm_b2 / b2_shared, top_b2 / b2_shared_latency) |
-| Grant latency at 4 domains and 6 entries | not proved: the depth-60 task is undecided after frame 50 | at most 48 cycles, proved to depth 60 | `make formal` (latency) |
+| Grant latency at 4 domains and 6 entries | fails: a request behind another starved request is still open after 48 cycles at aging threshold 39; the free task is undecided after frame 50 | at most 48 cycles, proved to depth 60 | `make formal` (latency_pair, latency) |
 | Last wake of all 64 modules from deep idle | 36 cycles from demand to `clk_en_o` | within the bound of the interface, Section 7.12 | `make test` (top / wake_all_64) |
 | Progressive walk, first grant to `available_o` | 20 cycles for an L2 bank, 14 for the vector register file | as the interface, Section 10.5 | `make test` (top / prog_walk) |
 | Budgets per cycle and per window in every domain | never exceeded in any test, formal_sim / fallback_bypass included since the bypass fit bit checks the lower window | never | `make test` (independent checkers) |
@@ -239,12 +239,14 @@ load, up to 71 mV in domain 4.
 
 Each line is a known issue of the design as it stands, with its reason.
 
-- The 48-cycle latency property is not proved at 4 domains and 6 entries
-  (`dv/formal/known_failures.list`). The latency class
-  is stated for aging thresholds up to 39 (interface, Section 7.12), and
-  that limit rests on reasoning only, because the task that looks past it is
-  undecided too. The latency tasks have no progressive row, freeze or
-  fallback, which formal_sim checks in simulation only.
+- The 48-cycle latency property fails at 4 domains and 6 entries inside
+  the class of the interface specification (Section 7.12): two shared
+  requests kept out by certain modules until the first is urgent leave the
+  second open past 48 cycles at an aging threshold of 39 (formal
+  verification document, Section 6; `make formal` task latency_pair and
+  formal_sim test starved_pair, both listed as known failures). The
+  threshold limit of 39 only covers a request with no eligible request
+  ahead of it, which task aging_limit shows missing 48 cycles at 40.
 - The tests of review cases R2 and R6 check the charges through the
   telemetry ramps and the commit results. They do not yet read the
   effective-pair registers (interface, Section 11.2.6), and the register
