@@ -107,7 +107,8 @@ The files below are all in ``dv/formal``.
    * - ``ci.list``
      - The tasks of the CI set and the reason each other task is left out
    * - ``known_failures.list``
-     - Undecided tasks, with the best bound reached and the reason
+     - Undecided tasks, with the best bound reached, and failing tasks, each
+       with its reason
 
 2. Environment
 ==============
@@ -422,9 +423,9 @@ invariants that tie each count to the age of its request in
 replaced by free requests that follow the rules proved by the
 ``requests_*`` tasks. While the invariants were being derived from the bound
 of Section 7.12, the two-request case of Section 6 was found by reasoning,
-and BMC and simulation confirm that it breaks P5 inside the class. No induction can
-prove a property that fails, so the invariants and the reduced top were not
-built, and ``latency`` stays a BMC of depth 61.
+and BMC and simulation confirm that it breaks P5 inside the class. No
+induction can prove a property that fails, so the invariants and the
+reduced top were not built, and ``latency`` stays a BMC of depth 61.
 
 The engine lemmas read registers and signals inside ``bdt_adm_queue``,
 ``bdt_adm_window`` and ``bdt_adm_bypass`` by hierarchical name, and the
@@ -483,10 +484,10 @@ Every run ends with the listed failing and undecided tasks, each with its
 best bound and reason, whether it was run or not, so neither is ever shown
 as a pass. A listed counterexample keeps its FAIL in the table, like a known
 failure of the simulation regression, and leaves the exit status alone so
-that the other tasks still gate the run. The CI run also names every decided task it leaves to the full
-run, with the reason from ``ci.list``. ``run_formal.py`` stops with an
-error when a task of the ``.sby`` file is missing from ``ci.list`` or a
-listed task does not exist.
+that the other tasks still gate the run. The CI run also names every
+decided task it leaves to the full run, with the reason from ``ci.list``.
+``run_formal.py`` stops with an error when a task of the ``.sby`` file is
+missing from ``ci.list`` or a listed task does not exist.
 
 The CI set holds the trees, the scan lemma tasks (``budget_sum_*``,
 ``budget_room_*`` and ``budget_scan``), ``budget_order``, ``budget``,
@@ -513,11 +514,11 @@ The table below was written by ``run_formal.py --collect`` from the last
 logged run of each task in this round, the CI run above and runs of one or
 two tasks at a time. Tasks marked NOT RUN were not run in this round.
 Their last results, from the round before, are PASS for ``requests_open``
-(503 seconds), ``requests_kept`` (218), ``b2_aging`` (487), and the three
-cover tasks, and a time-out after frame 50 for ``latency``. ``b2_free`` was
-run outside ``run_formal.py`` with longer time-outs (Section 9). The rows of
-``latency_case``, ``latency_pair``, ``aging_limit``, ``b2_first`` and
-``b2_last`` are from runs of one or two tasks at a time on the design with
+(503 seconds), ``requests_kept`` (218) and the two cover tasks of the full
+harness, and a time-out after frame 50 for ``latency``. ``b2_free`` was run
+outside ``run_formal.py`` with longer time-outs (Section 9). The rows of
+``latency_case``, ``latency_pair``, ``aging_limit`` and the B2 tasks but
+``b2_free`` are from runs of one or two tasks at a time on the design with
 the admission queue scanned in position order. Seconds are the solver's
 wall-clock time on a shared machine.
 
@@ -759,8 +760,8 @@ wall-clock time on a shared machine.
    * - ``b2_aging``
      - abc bmc3
      - 61
-     - 0
-     - NOT RUN
+     - 435
+     - PASS
    * - ``b2_free``
      - abc bmc3
      - 61
@@ -769,8 +770,8 @@ wall-clock time on a shared machine.
    * - ``b2_cover``
      - smtbmc yices
      - 50
-     - 0
-     - NOT RUN
+     - 179
+     - PASS
 
 In the round before, every cover of the two cover tasks was reached, at the
 step listed below.
@@ -831,7 +832,8 @@ step listed below.
      - 9
 
 In this round the one cover of ``aging_limit``, module 6 of the two-request
-case still open 48 cycles after it was registered, was reached at step 51.
+case still open 48 cycles after it was registered, was reached at step 51,
+and the cover of ``b2_cover`` at step 45.
 
 6. Cases
 ========
@@ -916,25 +918,27 @@ and an aging threshold of 39.
 Every budget of domains 0 and 1, normal and fallback, is 1, so each grant
 closes its domains for a whole window. Modules 0, 1, 6, 8 and 9 are
 registered in cycle 2. Domain 0 scans its certain modules first and grants
-modules 0, 1 and 9 in cycles 3, 11 and 19, and modules 2, 3 and 10,
-registered in cycle 24, keep domain 1 closed from cycle 25 to 48, so neither
-shared module is accepted by both domains in the same cycle. Module 6
-reaches age 39 in cycle 41, is urgent from cycle 42 and is granted in cycle
-49, once the step of module 10 has left the window of domain 1. Module 8,
-behind module 6 in the aging order, becomes urgent only after module 6 is in
-flight and must then wait for the step of module 6 to leave the windows. It
-is still open in cycle 50, 48 cycles after it was registered, which breaks
-P5. The simulation test ``starved_pair`` of bench ``formal_sim`` replays
-this trace, and the checker's latency assertion fails for module 8 in cycle
-50. Task ``latency_pair`` lets the solver choose the demand cycles within
-the windows of the table and finds a trace of the same kind (Section 5).
+modules 0, 1 and 9 in cycles 3, 11 and 19. Modules 2, 3 and 10 are
+registered in cycle 24, and domain 1 grants them in cycles 25, 33 and 41,
+so neither shared module is accepted by both domains in the same cycle.
+Module 6 reaches age 39 in cycle 41, is urgent from cycle 42 and is granted
+in cycle 49, once the step of module 10 has left the window of domain 1.
+Module 8, behind module 6 in the aging order, becomes urgent only after
+module 6 is in flight and must then wait for the step of module 6 to leave
+the windows. It is still open in cycle 50, 48 cycles after it was
+registered, which breaks P5. The simulation test ``starved_pair`` of bench
+``formal_sim`` replays this trace, and the checker's latency assertion
+fails for module 8 in cycle 50. Task ``latency_pair`` lets the solver
+choose the demand cycles within the windows of the table and finds a trace
+of the same kind (Section 5).
 
 Section 7.12 bounds this request by *a* + *T* + 18 with *Q* = 1 (cycle 59
 here), so the case breaks the 48-cycle target, not that bound. The threshold
-limit of 39 is derived from the bound with *Q* = 0 only, so the class as the
-interface specification states it does not support the 48-cycle target. The case suggests that the limit must
-fall by a window for each further request that can starve with the first;
-no such limit was derived or checked here.
+limit of 39 is derived from the bound with *Q* = 0 only, so the class as
+the interface specification states it does not support the 48-cycle
+target. The case suggests that the limit must fall by a window for each
+further request that can starve with the first. No such limit was derived
+or checked here.
 
 Task ``aging_limit`` runs the same case at *T* = 40, one above the class,
 and covers module 6 still open 48 cycles after it was registered. The cover
