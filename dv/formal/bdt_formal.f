@@ -9,6 +9,13 @@ rtl/bdt_adm_grant.sv
 rtl/bdt_adm_aging.sv
 rtl/bdt_adm_bypass.sv
 rtl/bdt_admission.sv
+rtl/bdt_regs_pkg.sv
+rtl/bdt_cfg_validate.sv
+rtl/bdt_regs_apb.sv
+rtl/bdt_regs_irq.sv
+rtl/bdt_regs_settings.sv
+rtl/bdt_regs_shadow.sv
+rtl/bdt_regs.sv
 bdt_formal_pkg.sv
 bdt_formal_dut.sv
 bdt_formal_membership.sv
@@ -20,3 +27,5 @@ bdt_formal_b2.sv
 bdt_formal_engine.sv
 bdt_formal_gates.sv
 bdt_formal_queue.sv
+bdt_formal_avail.sv
+bdt_formal_regs.sv

@@ -34,7 +34,10 @@ budget_scan         queue     kind_bw
 budget_order        engine    kind_short
 budget_engine       engine    kind_bw2
 budget              budget    kind_two
-edges               edges     pdr
+edges_avail         avail     pdr
+edges_free          avail     pdr
+edges_cover         avail     cover
+count_range         regs      pdr
 available           gates     kind_short
 requests_grant      requests  pdr
 requests_open       requests  pdr
@@ -69,6 +72,7 @@ cover: mode cover
 cover_safety: depth 30
 cover_latency: depth 30
 b2_cover: depth 50
+edges_cover: depth 30
 multiclock off
 timeout 1200
 
@@ -114,7 +118,10 @@ budget_room_urgent: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_
 budget_scan:        read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=27 -G SIDE=2
 budget_engine:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=0
 budget:             read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=1 -G ASSUME_EDGES=1 -G ASSUME_STEP=1 -G ASSUME_ENGINE=1
-edges:              read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=2
+edges_avail:        read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_avail
+edges_free:         read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_avail -G ENGINE_RULES=0 -G COUNT_RANGE=0
+edges_cover:        read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_avail -G COVER=1
+count_range:        read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_regs
 gates:              read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_gates
 requests_grant:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=4 -G REQUESTS=99
 requests_open:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=4 -G REQUESTS=4
@@ -133,9 +140,10 @@ b2_cover:           read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_
 engine:             prep -top bdt_formal_engine
 queue:              prep -top bdt_formal_queue
 gates:              prep -top bdt_formal_gates
+avail:              prep -top bdt_formal_avail
+regs:               prep -top bdt_formal_regs
 b2:                 prep -top bdt_formal_b2
 budget:             prep -top bdt_formal_harness
-edges:              prep -top bdt_formal_harness
 requests:           prep -top bdt_formal_harness
 step:               prep -top bdt_formal_harness
 p5:                 prep -top bdt_formal_harness
@@ -157,3 +165,5 @@ bdt_formal_b2.sv
 bdt_formal_engine.sv
 bdt_formal_gates.sv
 bdt_formal_queue.sv
+bdt_formal_avail.sv
+bdt_formal_regs.sv

@@ -34,6 +34,7 @@ module bdt_formal_checker
   input  logic        [NUM_MODULES-1:0]                       clk_en_i,
   input  logic        [NUM_MODULES-1:0]                       available_i,
   input  logic        [NUM_PROGRESSIVE-1:0][MaxSubEntries-1:0] sub_clk_en_i,
+  input  sub_count_t                                          sub_count_i,
   input  sum_t        [NUM_DOMAINS-1:0]                       step_i
 );
 
@@ -69,32 +70,71 @@ module bdt_formal_checker
   );
 
   // ==========================================================================
-  // Sequence position
+  // Effective count and sequence position
   // ==========================================================================
 
-  logic [MaxSubEntries-1:0] sub_clk_en_q;
-  logic [MaxSubEntries-1:0] sub_expected;
-  logic [MaxSubEntries-1:0] sub_rise;
-  logic [MaxSubEntries-1:0] sub_fall;
-  logic [PositionWidth-1:0] position_q;
+  // The count is taken at rest or idle on, and a load while idle on moves
+  // the position to the new count. Otherwise the position counts ON grants
+  // less OFF grants.
+  logic                                        at_rest;
+  logic                                        idle_on;
+  sub_count_t                                  count_q;
+  logic [PositionWidth-1:0]                    last;
+  logic [MaxSubEntries-1:0]                    sub_clk_en_q;
+  logic [MaxSubEntries-1:0]                    sub_expected;
+  logic [MaxSubEntries-1:0]                    sub_rise;
+  logic [MaxSubEntries-1:0]                    sub_fall;
+  logic [MaxSubEntries-1:0]                    sub_on_step;
+  logic [MaxSubEntries-1:0]                    sub_off_step;
+  logic [MaxSubEntries-1:0][PositionWidth-1:0] step_of;
+  logic [MaxSubEntries-1:0][PositionWidth-1:0] step_before_q;
+  logic [PositionWidth-1:0]                    position_q;
+  logic [PositionWidth-1:0]                    position_before_q;
+  logic                                        grant_up_q;
+  logic                                        grant_down_q;
+
+  assign at_rest = PROGRESSIVE && module_off_i[ProgModule] && !req_i[ProgModule].valid
+                && !in_flight_i[ProgModule] && !hint_i[ProgModule];
+  assign idle_on = PROGRESSIVE && available_i[ProgModule] && !req_i[ProgModule].valid
+                && !in_flight_i[ProgModule];
+  assign last    = PositionWidth'(count_q) - 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      position_q   <= '0;
-      sub_clk_en_q <= '0;
+      count_q           <= sub_count_t'(ProgCount);
+      position_q        <= '0;
+      position_before_q <= '0;
+      step_before_q     <= '0;
+      grant_up_q        <= 1'b0;
+      grant_down_q      <= 1'b0;
+      sub_clk_en_q      <= '0;
     end else begin
-      sub_clk_en_q <= sub_clk_en_i[0];
-      if (grant_i[ProgModule] && grant_on_i[ProgModule]) begin
+      if (at_rest || idle_on) begin
+        count_q <= sub_count_i;
+      end
+      if (idle_on) begin
+        position_q <= PositionWidth'(sub_count_i);
+      end else if (grant_i[ProgModule] && grant_on_i[ProgModule]) begin
         position_q <= position_q + 1'b1;
       end else if (grant_i[ProgModule]) begin
         position_q <= position_q - 1'b1;
       end
+      position_before_q <= position_q;
+      step_before_q     <= step_of;
+      grant_up_q        <= grant_i[ProgModule] && grant_on_i[ProgModule];
+      grant_down_q      <= grant_i[ProgModule] && !grant_on_i[ProgModule];
+      sub_clk_en_q      <= sub_clk_en_i[0];
     end
   end
 
+  // Sub-clock k is switched by step k, or by the last step from count - 1 up
   always_comb begin
     for (int unsigned k = 0; k < MaxSubEntries; k++) begin
-      sub_expected[k] = k < ProgCount && PositionWidth'(k) < position_q;
+      step_of[k]      = (PositionWidth'(k) < last) ? PositionWidth'(k) : last;
+      sub_expected[k] = k < ProgCount && (PositionWidth'(k) < last ? position_q > PositionWidth'(k)
+                                                                  : position_q == PositionWidth'(count_q));
+      sub_on_step[k]  = k < ProgCount && grant_up_q && step_before_q[k] == position_before_q;
+      sub_off_step[k] = k < ProgCount && grant_down_q && step_before_q[k] + 1'b1 == position_before_q;
     end
   end
 
@@ -215,12 +255,16 @@ module bdt_formal_checker
   // Clock enables, availability and requests
   // ==========================================================================
 
-  // Sub-clocks are the position as a thermometer, one step per grant
+  // Sub-clocks are the position as a thermometer within the count, and
+  // every sub-clock edge is the step of the grant before it
   `BDT_ASSERT(a_sub_clk_position, sub_clk_en_i[0] == sub_expected)
   `BDT_ASSERT(a_sub_clk_rows, NUM_PROGRESSIVE == 1 || sub_clk_en_i[NUM_PROGRESSIVE-1:1] == '0)
+  `BDT_ASSERT(a_sub_rise_step, sub_rise == sub_on_step)
+  `BDT_ASSERT(a_sub_fall_step, sub_fall == sub_off_step)
   `BDT_ASSERT(a_step_within_walk,
               !PROGRESSIVE || !grant_i[ProgModule]
-              || (grant_on_i[ProgModule] ? position_q < PositionWidth'(ProgCount) : position_q != '0))
+              || (grant_on_i[ProgModule] ? position_q < PositionWidth'(count_q) : position_q != '0))
+  `BDT_ASSERT(a_idle_on_full, !idle_on || position_q == PositionWidth'(count_q))
   `BDT_ASSERT(a_clock_first_sub, !PROGRESSIVE || clk_en_i[ProgModule] == sub_clk_en_i[0][0])
 
   for (genvar m = 0; m < NUM_MODULES; m++) begin : g_module

@@ -30,6 +30,7 @@ module bdt_formal_sim;
   logic        [NumModules-1:0] hint;
   logic        [NumDomains-1:0] freeze;
   logic        [NumDomains-1:0] fallback;
+  sub_count_t                   sub_count;
   logic                         latency_class;
 
   initial clk = 1'b0;
@@ -63,7 +64,7 @@ module bdt_formal_sim;
     .hint_i            (hint),
     .freeze_i          (freeze),
     .fallback_i        (fallback),
-    .sub_count_i       (sub_count_t'(FormalProgCount)),
+    .sub_count_i       (sub_count),
     .req_o             (req),
     .grant_o           (grant),
     .grant_on_o        (grant_on),
@@ -160,6 +161,7 @@ module bdt_formal_sim;
       module_cfg[m]        = module_cfg_t'($urandom);
       module_cfg[m].settle = 6'(($urandom % 4 == 0) ? pick(0, 63) : pick(0, 6));
     end
+    sub_count = sub_count_t'(pick(1, FormalProgCount));
   endtask
 
   // ==========================================================================
@@ -186,6 +188,10 @@ module bdt_formal_sim;
       if (($urandom % 16) == 0) fallback[d] = ($urandom % 16) < fallback_rate;
     end
 
+    // A commit of a new sub-entry count, which the module takes at rest or
+    // idle on
+    if (($urandom % 64) == 0) sub_count = sub_count_t'(pick(1, FormalProgCount));
+
     // The latency class: no freeze, one request per module, never withdrawn.
     // An ON request seen in the cycle of its own bypass grant does not count.
     if (latency_class) begin
@@ -210,6 +216,8 @@ module bdt_formal_sim;
   int unsigned off_grants;
   int unsigned class_requests;
   int unsigned walks;
+  int unsigned short_walks;
+  int unsigned count_loads_on;
   int unsigned fallback_grants;
   int unsigned cycles;
   logic        walked_q;
@@ -224,6 +232,10 @@ module bdt_formal_sim;
       end
       if (available[FormalProgModule] && !walked_q) begin
         walks <= walks + 1;
+        if (u_checker.count_q < sub_count_t'(FormalProgCount)) short_walks <= short_walks + 1;
+      end
+      if (u_checker.idle_on && sub_count != u_checker.count_q) begin
+        count_loads_on <= count_loads_on + 1;
       end
       if (grant != '0 && fallback != '0) fallback_grants <= fallback_grants + 1;
     end
@@ -276,8 +288,10 @@ module bdt_formal_sim;
              on_grants, off_grants, class_requests);
     $display("formal_sim: %0d progressive walks to ON, %0d grant cycles with a domain on fallback",
              walks, fallback_grants);
+    $display("formal_sim: %0d walks at a count below %0d, %0d count changes taken idle on",
+             short_walks, FormalProgCount, count_loads_on);
     if (on_grants == 0 || off_grants == 0 || class_requests == 0 || walks == 0
-        || fallback_grants == 0) begin
+        || fallback_grants == 0 || short_walks == 0 || count_loads_on == 0) begin
       $display("TEST FAILED: no traffic through the checker");
       $fatal(1);
     end
@@ -417,6 +431,8 @@ module bdt_formal_sim;
     off_grants      = 0;
     class_requests  = 0;
     walks           = 0;
+    short_walks     = 0;
+    count_loads_on  = 0;
     fallback_grants = 0;
     rst_n           = 1'b0;
     demand          = '0;
@@ -424,6 +440,7 @@ module bdt_formal_sim;
     hint            = '0;
     freeze          = '0;
     fallback        = '0;
+    sub_count       = sub_count_t'(FormalProgCount);
     latency_class   = 1'b0;
     domain_cfg      = '0;
     module_cfg      = '0;
@@ -469,5 +486,6 @@ bind bdt_formal_sim bdt_formal_checker u_checker (
   .clk_en_i        (clk_en),
   .available_i     (available),
   .sub_clk_en_i    (sub_clk_en),
+  .sub_count_i     (sub_count),
   .step_i          (step_report)
 );
