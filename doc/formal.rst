@@ -60,6 +60,11 @@ harness by the task named in Section 4. The harness tops are listed below.
    * - ``bdt_formal_gates``
      - The availability interface and the sequencer alone on free grants,
        directions and in-flight bits
+   * - ``bdt_formal_avail``
+     - The availability interface alone with every input free, for P2
+   * - ``bdt_formal_regs``
+     - The register unit alone on free APB traffic, for the range of the
+       sub-entry count that P2 assumes
    * - ``bdt_formal_b2``
      - Review case B2 with its own floorplan
 
@@ -82,6 +87,10 @@ The files below are all in ``dv/formal``.
      - Queue harness for the sum trees and the scan lemma
    * - ``bdt_formal_gates.sv``
      - Availability harness with its induction invariants
+   * - ``bdt_formal_avail.sv``
+     - Availability harness for P2, with its count and position model
+   * - ``bdt_formal_regs.sv``
+     - Register unit harness for the sub-entry count range
    * - ``bdt_formal_b2.sv``
      - Review case B2
    * - ``bdt_formal_window.sv``
@@ -208,12 +217,14 @@ every reset. The table lists the properties.
    * - P2
      - A step rises only in the cycle after an ON grant and falls only in
        the cycle after an OFF grant, and every grant is followed by a step
-       in its direction. For the progressive module, sub-clock *k* rises
-       only after an ON grant at position *k* and falls only after an OFF
-       grant at position *k* + 1, the sub-clocks are the position as a
-       thermometer, an ON grant comes only below the count and an OFF grant
-       only above 0, and ``clk_en_o`` follows sub-clock 0. Every other
-       sub-clock enable stays low
+       in its direction. For the progressive module at effective count *c*,
+       sub-clock *k* belongs to step min(*k*, *c* - 1): it rises exactly in
+       the cycle after an ON grant at that position and falls exactly in
+       the cycle after an OFF grant one above it. The sub-clocks are the
+       position as a thermometer within the count, an ON grant comes only
+       below the count and an OFF grant only above 0, a load of the pair
+       while idle on finds the position at the count, and ``clk_en_o``
+       follows sub-clock 0. Every other sub-clock enable stays low
    * - P3
      - ``available_o`` is high only while ``clk_en_o`` and, for the
        progressive module, every wired sub-clock enable are high, and at
@@ -249,13 +260,13 @@ The shadow closes it with that grant.
 4. Proof structure
 ==================
 
-Property-directed reachability (``abc pdr``) proves P4 directly, and proved
-P2 on the design before the programmable sub-entry counts (Section 9). P4
-is split into three tasks by assertion, because the combined task took
-about 14 minutes. PDR does not converge on the other safety properties, for
-two reasons. The settle counter of P3 is an arithmetic relation between a
-counter in the harness and one in each gating state machine, which PDR
-learns one value at a time. P1 and P6 compare plain sums in the harness
+Property-directed reachability (``abc pdr``) proves P4 directly, and P2 on
+the availability interface alone (Section 4.1). P4 is split into three
+tasks by assertion, because the combined task took about 14 minutes. PDR
+does not converge on the other safety properties, for two reasons. The
+settle counter of P3 is an arithmetic relation between a counter in the
+harness and one in each gating state machine, which PDR learns one value at
+a time. P1 and P6 compare plain sums in the harness
 with the carry-save trees of the engine. In these runs the solvers related
 the two only when the operands lined up one to one and a single tree was
 checked at a time. One tree of the queue is proved in about 10 seconds,
@@ -297,9 +308,28 @@ lists the tasks and what each one assumes.
      - Top
      - Proves
      - Assumes
-   * - ``edges``
-     - Full
-     - P2
+   * - ``edges_avail``
+     - Availability
+     - P2 on every clock enable and sub-clock enable, with the model
+       invariants that the count stays within 1 to 3 and equals the
+       effective count on ``effective_o``
+     - The grant rules of ``requests_grant`` and the count range of
+       ``count_range`` (Section 4.1)
+   * - ``edges_free``
+     - Availability
+     - The part of P2 that holds with every input free: the clock enable of
+       each single-entry module rises only after an ON grant and falls
+       only after an OFF grant
+     - Nothing
+   * - ``edges_cover``
+     - Availability
+     - Covers of walks at each count, count changes, reversals and the
+       bypass under the assumptions of ``edges_avail``
+     - As ``edges_avail``
+   * - ``count_range``
+     - Register unit
+     - The active sub-entry count of the used row lies in 1 to its wired
+       count
      - Nothing
    * - ``requests_grant``
      - Full
@@ -327,7 +357,7 @@ lists the tasks and what each one assumes.
    * - ``step``
      - Full
      - P6
-     - P2 (``edges``)
+     - P2 (``edges_avail``)
    * - ``budget_tree_*``
      - Queue
      - Each carry-save pair of the scan (12 tasks) and of the step equals
@@ -377,7 +407,7 @@ lists the tasks and what each one assumes.
        history is the engine's history one cycle later and that a domain is
        charged at the clock enables exactly when it was charged at S2 one
        cycle before
-     - P2 (``edges``), P6 (``step``) and P1 on ``step_o``
+     - P2 (``edges_avail``), P6 (``step``) and P1 on ``step_o``
        (``budget_engine``)
 
 The engine lemmas read registers and signals inside ``bdt_adm_queue``,
@@ -386,6 +416,165 @@ availability invariants read the gating state machines and the sequencer,
 so a change of those names breaks the elaboration of these tasks rather
 than their result. The engine harness can assert one domain alone
 (parameter ``DOMAIN``).
+
+4.1 Clock-enable edges
+----------------------
+
+P2 is proved on the availability interface alone (``bdt_formal_avail``).
+At the top level ``clk_en_o`` and ``sub_clk_en_o`` are registers of
+``bdt_avail``, in its gating state machines and sequencers, and no other
+unit drives them. Every input of ``bdt_avail`` is an input of the harness,
+free in every cycle, so the proof holds in any context that meets the
+assumptions below, the top level among them. The interface is built at the
+formal size with the progressive row of the formal harnesses (module 7,
+three wired sub-entries) and a reset count of 3. The timing is that of
+Sections 5.3, 7.1 and 10.5 of the interface specification: a grant in S2
+cycle *g* changes the enables of its step in *g* + 1.
+
+The table gives the drive of each input of ``bdt_avail`` in ``edges_avail``
+and the task that proves each assumption.
+
+.. list-table:: Inputs of the availability harness
+   :header-rows: 1
+
+   * - Input
+     - Drive
+     - Assumption proved by
+   * - ``rst_ni``
+     - Low in the first cycle, free afterwards
+     - None
+   * - ``demand_i``, ``idle_i``, ``hint_i``
+     - Free
+     - None
+   * - ``module_cfg_i`` (settle fields)
+     - Free in every cycle
+     - None
+   * - ``weight_i``, ``enable_i``
+     - Free in every cycle
+     - None
+   * - ``grant_i``, ``grant_on_i``, ``in_flight_i``
+     - Free, except that a grant goes only to an in-flight module, no
+       module is in flight two cycles running, and a grant follows the
+       request register of the cycle before in its direction or, for ON,
+       a bypass acceptance (hint, OFF, no request and not in flight in the
+       cycle before)
+     - ``requests_grant``, for every module of the full harness
+   * - ``sub_count_i``
+     - Free in every cycle within 1 to 3
+     - ``count_range``, on the register unit that drives it
+
+The effective pair is not an input. ``bdt_avail`` loads it in every cycle
+in which the module is at rest or idle on (Section 10.1 of the interface
+specification), which depends only on its own registers and the free
+inputs above, so a new count can be loaded in every cycle the unit allows.
+The harness keeps its own effective count, loaded under the same two
+conditions, and its own position, which counts ON grants less OFF grants
+and moves to the new count on a load while idle on. From the two it derives
+the step of each sub-clock, and it asserts P2 on the eleven clock enables
+and on all eight sub-clock enables of the row.
+
+Both assumptions are needed. On copies of the harness with one of them
+removed, ``abc pdr`` found a rising sub-clock with no grant in the cycle
+before:
+
+* with free grants, an OFF grant to the progressive module while it is ON
+  steps its sequencer down, and in the next cycle the load while idle on
+  raises the sub-clock again;
+* with a count of 0, a load while idle on clears every sub-clock of the ON
+  module, and a later load of a count in range raises them again.
+
+The single-entry modules need neither. ``edges_free`` keeps every input
+free, with no assumption at all, and proves that the clock enable of each
+of the ten single-entry modules rises only in the cycle after an ON grant
+of that module and falls only in the cycle after an OFF grant. The reverse,
+that every grant moves the clock enable, needs the grant rules.
+
+At the top level the register unit drives ``sub_count_i`` directly, and
+``count_range`` proves on the register unit alone, at the formal size and
+with every APB input, the S2 busy flag and the status inputs free (the
+telemetry counts are tied to 0), that the active count of the used row
+stays within 1 to 3. The grant rules are proved by ``requests_grant`` on
+the engine as the full harness wires it to the availability interface, with
+the count at 3.
+
+In the full harness the engine drives the grants, the count is the constant
+3, and ``requests_grant`` proves the grant rules, so P2 holds there as well.
+With a constant count the harness count never changes, a load while idle on
+leaves the position where it is (asserted), and the position is the count
+of ON grants less OFF grants that the full harness keeps. The assertions of
+``edges_avail`` then read as the P2 groups of the full harness
+(``edges_ok`` and ``sequence_ok``), which ``step`` and ``budget`` assume.
+The former task ``edges``, which asserted P2 on the full harness and was
+undecided there after the sub-entry counts became programmable, is
+therefore removed.
+
+``edges_cover`` reaches every cover below under the assumptions of
+``edges_avail`` (last run in ``make formal-ci``, Section 5), so the
+assumptions leave walks at every count, count changes and reversals in the
+proof.
+
+.. list-table:: Covers of the availability harness
+   :header-rows: 1
+
+   * - Cover
+     - Step
+   * - ON grant of the progressive module through the bypass
+     - 3
+   * - All three sub-clocks rise on one grant (count 1)
+     - 5
+   * - Progressive module available at count 1
+     - 6
+   * - Load while idle on with a new count
+     - 6
+   * - Progressive module available at count 3
+     - 7
+   * - OFF grant after an ON grant, below the count (walk up reversed)
+     - 7
+   * - Sub-clocks 1 and 2 rise on one grant (count 2)
+     - 8
+   * - Clock of module 0 rises while module 2 falls
+     - 9
+   * - Sub-clocks 1 and 2 fall on one grant (count 2)
+     - 10
+   * - ON grant after an OFF grant, above position 0 (walk down reversed)
+     - 12
+
+As a check of the harnesses, the deliberate test bugs below were applied to
+copies of the RTL, one at a time, and each task was run on each copy. They
+are not part of the design or of any build.
+
+.. list-table:: Deliberate test bugs for the edge and count tasks
+   :header-rows: 1
+
+   * - Test bug
+     - ``edges_avail``
+     - ``edges_free``
+   * - The pair also loads at rest while the module is hinted
+     - FAIL
+     - PASS
+   * - The last-step flag of the sequencer uses the count before a load
+     - FAIL
+     - PASS
+   * - The upper sub-clocks of the sequencer use the count before a load
+     - FAIL
+     - PASS
+   * - The load while idle on ignores the in-flight bit
+     - FAIL
+     - PASS
+   * - An OFF grant in PARKING with idle high ends the walk at once
+     - FAIL
+     - PASS
+   * - PARKING goes to OFF on idle without an OFF grant
+     - FAIL
+     - FAIL
+   * - OFF goes to WAKING on demand without an ON grant
+     - FAIL
+     - FAIL
+
+``edges_free`` passes where only the progressive module is affected, which
+it does not check. ``count_range`` failed on two further copies: one whose
+commit check accepts a count of 0, and one whose APB port takes a write of
+the count while a commit is being checked.
 
 5. Runs and results
 ===================
@@ -438,29 +627,33 @@ listed task does not exist.
 
 The CI set holds the trees, the scan lemma tasks (``budget_sum_*``,
 ``budget_room_*`` and ``budget_scan``), ``budget_order``, ``budget``,
-``requests_grant``, ``available``, ``step``, ``latency_case``,
-``b2_first`` and ``b2_last``, 36 tasks in all. ``requests_open`` and
+``requests_grant``, ``available``, ``edges_avail``, ``edges_free``,
+``edges_cover``, ``count_range``, ``step``, ``latency_case``,
+``b2_first`` and ``b2_last``, 40 tasks in all. ``requests_open`` and
 ``requests_kept``, which take about 10 minutes each alone, the three cover
 tasks and ``b2_aging`` run only in the full run, and the undecided tasks
 are reported from the list.
 
-The CI set was run once in this round through ``make formal-ci
+The CI set was first run in this round through ``make formal-ci
 FORMAL_JOBS=3``, with three jobs because the machine was shared with other
-work (load average about 15 on 8 cores). 36 tasks passed, and ``edges``
-was stopped at the budget of 840 seconds, so the run failed. Every task
-but ``edges`` and the two B2 tasks took under 150 seconds. ``edges`` took
-233 seconds in the round before, on the design before the programmable
-sub-entry counts of the availability interface and the sequencer. Rerun
-alone in this round, it was still open at its time-out of 20 minutes (``abc
-pdr`` at frame 21), so it is now listed as undecided and left to the full
-run, and the CI set holds 36 tasks. The set has not been run with four
-jobs, so whether it meets 8 minutes in CI is not known. Without ``edges``,
-the tasks of the run above add up to about 1,650 seconds of solver time.
+work (load average about 15 on 8 cores). 36 tasks passed, and the former
+task ``edges`` (P2 on the full harness) was stopped at the budget of 840
+seconds, so the run failed. Rerun alone, it was still open at its time-out
+of 20 minutes (``abc pdr`` at frame 21). It took 233 seconds in the round
+before, on the design before the programmable sub-entry counts.
+
+``edges`` was then replaced by ``edges_avail``, ``edges_free``,
+``edges_cover`` and ``count_range`` (Section 4.1), which take under 15
+seconds each. The CI set of 40 tasks was run again through ``make
+formal-ci FORMAL_JOBS=2`` at a load average of about 14 on 8 cores. All 40
+passed, in 399 seconds for the run and 797 seconds of solver time. The set
+has not been run with four jobs in this round.
 
 The table below was written by ``run_formal.py --collect`` from the last
-logged run of each task in this round, the CI run above and runs of one or
-two tasks at a time. Tasks marked NOT RUN were not run in this round.
-Their last results, from the round before, are PASS for ``requests_open``
+logged run of each task in this round, the first CI run above and runs of
+one or two tasks at a time. The rows of the four tasks of Section 4.1 come
+from the second CI run, and the other rows were not updated from it. Tasks
+marked NOT RUN were not run in this round. Their last results, from the round before, are PASS for ``requests_open``
 (503 seconds), ``requests_kept`` (218), ``b2_aging`` (487), and the three
 cover tasks, and a time-out after frame 50 for ``latency`` and
 ``aging_limit``. ``b2_free`` was run outside ``run_formal.py`` with longer
@@ -632,11 +825,26 @@ shared machine.
      - unbounded (k = 2)
      - 79
      - PASS
-   * - ``edges``
+   * - ``edges_avail``
      - abc pdr
      - unbounded
-     - 1201
-     - UNDECIDED, known (TIMEOUT)
+     - 4
+     - PASS
+   * - ``edges_free``
+     - abc pdr
+     - unbounded
+     - 2
+     - PASS
+   * - ``edges_cover``
+     - smtbmc yices
+     - 30
+     - 4
+     - PASS
+   * - ``count_range``
+     - abc pdr
+     - unbounded
+     - 12
+     - PASS
    * - ``available``
      - smtbmc yices
      - unbounded (k = 3)
@@ -905,9 +1113,11 @@ runs the tests below under ``make test``.
      - 60 episodes of 400 cycles, each with a new random configuration within
        the commit rules (one weight in four at its cap) and random demand,
        idle, hint, freeze and fallback rates. Fallback is redrawn per domain
-       in one cycle in 16 on average, so it is held for runs of cycles. Odd
-       episodes are in the latency class, with an aging threshold from 0 to
-       39 and no freeze or fallback.
+       in one cycle in 16 on average, so it is held for runs of cycles. Each
+       episode draws a sub-entry count from 1 to 3, and a new count is
+       committed in one cycle in 64 on average. Odd episodes are in the
+       latency class, with an aging threshold from 0 to 39 and no freeze or
+       fallback.
    * - ``shared_case``
      - The alternate-acceptance case of the design review (V1): module 6
        shared by domains 0 and 1 at weight 2 against a window budget of 3,
@@ -917,10 +1127,10 @@ runs the tests below under ``make test``.
        holds a step taken under a fallback set with a larger
        ``window_down`` (Section 6)
 
-Six of the seven tests of the bench pass (``make test RUN_ARGS="--bench
-formal_sim"``, seeds 1 to 5 of ``props`` and ``shared_case``), and
-``fallback_bypass`` fails as the known failure of Section 6. The table
-gives the traffic that each seed of ``props`` passes through the checker.
+All seven tests of the bench pass (``python3 dv/run_tests.py --bench
+formal_sim``, seeds 1 to 5 of ``props``, ``shared_case`` and
+``fallback_bypass``). The table gives the traffic that each seed of
+``props`` passes through the checker. ``props`` fails when any column is 0.
 
 .. list-table:: Traffic of the props test
    :header-rows: 1
@@ -931,45 +1141,60 @@ gives the traffic that each seed of ``props`` passes through the checker.
      - Latency-class requests
      - Progressive walks to ON
      - Grant cycles with a domain on fallback
+     - Walks to ON at a count below 3
+     - Count changes loaded while idle on
    * - 1
-     - 3,225
-     - 2,779
+     - 4,014
+     - 3,617
      - 330
-     - 563
-     - 2,676
+     - 635
+     - 3,641
+     - 458
+     - 208
    * - 2
-     - 3,670
-     - 3,273
+     - 3,230
+     - 2,877
      - 330
-     - 595
-     - 3,170
+     - 723
+     - 2,378
+     - 531
+     - 226
    * - 3
-     - 3,760
-     - 3,358
-     - 330
-     - 596
-     - 3,513
+     - 3,304
+     - 2,926
+     - 328
+     - 576
+     - 2,897
+     - 388
+     - 233
    * - 4
-     - 3,895
-     - 3,506
-     - 329
-     - 466
-     - 2,840
+     - 3,847
+     - 3,452
+     - 327
+     - 644
+     - 2,775
+     - 453
+     - 243
    * - 5
-     - 4,075
-     - 3,611
-     - 330
-     - 614
-     - 3,207
+     - 4,034
+     - 3,682
+     - 329
+     - 682
+     - 3,965
+     - 467
+     - 246
 
 In the latency-class episodes the progressive module walks through its
-three steps after its one demand, and the checker holds each step to the
-48-cycle bound. This is simulation only; no formal task covers latency with
-a progressive row.
+steps, one to three by its count, after its one demand, and the checker
+holds each step to the 48-cycle bound. This is simulation only; no formal
+task covers latency with a progressive row.
 
 As a check of the checker, a copy that charged each step against the
 fallback input of one cycle before, instead of three, failed all five seeds
-of ``props`` on the window assertion. The copy was not kept.
+of ``props`` on the window assertion. The copy was not kept. A copy of the
+RTL with the third deliberate test bug of Section 4.1 (the upper sub-clocks
+use the count before a load) failed seed 1 of ``props`` on the assertion
+that every sub-clock fall is the step of the OFF grant before it.
 
 9. Not proved
 =============
@@ -979,14 +1204,18 @@ The following is not proved, or is proved only in part.
 * P1 does not hold for the design as it stands: the bypass case of
   Section 6 breaks the lower window, and ``budget_engine`` fails in its
   induction step at the lower window of the fit bits. Every other link
-  but P2 is proved: the sum trees, the scan order, the scan lemma on one
+  is proved: P2, the sum trees, the scan order, the scan lemma on one
   queue, the step match P6 and the step from the engine to the clock
   enables (``budget``), all with free fallback and the progressive row.
   ``budget`` assumes P1 on ``step_o``, so it carries the same gap.
-* P2 (``edges``) is undecided on the design as it stands, with its
-  programmable sub-entry counts: ``abc pdr`` reached frame 21 in 20
-  minutes. It was proved, unbounded, on the design before them.
-  ``step`` and ``budget`` assume it.
+* P2 is proved on the availability interface alone (``edges_avail``)
+  under the grant rules of ``requests_grant`` and the count range of
+  ``count_range`` (Section 4.1). ``requests_grant`` proves the grant rules
+  on the engine as the full harness drives it, with the count at 3, not on
+  the engine with free requests, and ``count_range`` proves the range at
+  the formal size only. The proof uses one progressive row of three wired
+  sub-entries with a reset count of 3; other wired counts, reset counts and
+  several rows are not proved.
 * P5 is undecided over the class of Section 7.12. ``abc bmc3`` found no
   counterexample to depth 50, and frame 51, the first in which a wait of
   48 cycles is possible, did not finish in 20 minutes (run in the round
@@ -1005,9 +1234,12 @@ The following is not proved, or is proved only in part.
 * The commit hold and the commit swap are tied off. Freeze and fallback are
   free inputs, not the droop loop itself, and the activity monitors are
   replaced by free demand, idle and hint.
-* The progressive row has a build-time count of 3 on one module. A
-  programmable count is prepared in the harness (``FREE_SUB_COUNT``) but
-  not run, because the availability interface does not take a count yet.
+* In the full harness the progressive row has the count 3 on one module.
+  The count is programmable only in ``edges_avail``, ``edges_cover`` and
+  the ``props`` test of ``formal_sim``. ``FREE_SUB_COUNT`` of the full
+  harness is not set by any task, and its model takes a new count whenever
+  its position is 0, which is not the load rule of Section 10.1 of the
+  interface specification.
 * The units are read with ``SYNTHESIS`` defined, so their own concurrent
   assertions are not part of the proofs.
 * The latency class holds each module to one request. A module woken by the
