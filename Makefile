@@ -111,19 +111,23 @@ formal-ci:
 
 # The machine is shared, so the flow gets two cores unless told otherwise.
 # LAYOUT=1 synthesizes the reduced size in the work folder of make pnr, so
-# that the layout and make gate start from the same netlist.
-SYN_DESIGN = $(if $(filter 1,$(LAYOUT)),bdt_layout_top,bdt_top)
-SYN_WORK   = $(if $(filter 1,$(LAYOUT)),$(PNR_WORK),$(CURDIR)/$(BUILD)/syn)
+# that the layout and make gate start from the same netlist. UNIT=<module>
+# takes that module alone at its default (full-size) parameters, for
+# synthesis and layout, and the report then prints each group's worst path.
+UNIT      ?=
+SYN_DESIGN = $(or $(UNIT),$(if $(filter 1,$(LAYOUT)),bdt_layout_top,bdt_top))
+SYN_WORK   = $(if $(filter 1,$(LAYOUT)),$(PNR_WORK),$(CURDIR)/$(BUILD)/syn$(UNIT:%=_%))
 SYN_CORES ?= 2
 FLOW_MAKE  = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
-  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES)
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYN_WORK) NUM_CORES=$(SYN_CORES) \
+  $(UNIT:%=DESIGN_NAME=%)
 
 synth: check-flow
 	$(FLOW_MAKE) synth
 	$(MAKE) --no-print-directory synth-report
 
 synth-report: check-flow
-	python3 syn/report.py --work $(SYN_WORK) --design $(SYN_DESIGN) \
+	python3 syn/report.py --work $(SYN_WORK) --design $(SYN_DESIGN) $(if $(UNIT),--full) \
 	  --libs "$$($(FLOW_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')"
 
 # ============================================================================
@@ -133,11 +137,11 @@ synth-report: check-flow
 # The stock flow on the reduced size of bdt_layout_top, up to the final
 # report. PNR_BUILD=reduced lays out the build without the optional units.
 PNR_BUILD ?= full
-PNR_WORK  := $(CURDIR)/$(BUILD)/pnr$(if $(filter reduced,$(PNR_BUILD)),_reduced)
+PNR_WORK   = $(CURDIR)/$(BUILD)/pnr$(if $(filter reduced,$(PNR_BUILD)),_reduced)$(UNIT:%=_%)
 PNR_CORES ?= 2
 PNR_MAKE   = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) \
-  LAYOUT=1 BUILD=$(PNR_BUILD)
+  LAYOUT=1 BUILD=$(PNR_BUILD) $(UNIT:%=DESIGN_NAME=%)
 
 .PHONY: pnr pnr-report gate
 
@@ -146,7 +150,7 @@ pnr: check-flow
 	$(MAKE) --no-print-directory pnr-report
 
 pnr-report: check-flow
-	python3 syn/pnr_report.py --work $(PNR_WORK) \
+	python3 syn/pnr_report.py --work $(PNR_WORK) --design $(or $(UNIT),bdt_layout_top) \
 	  --libs-wc "$$($(PNR_MAKE) -s print-WC_LIB_FILES | sed -n 's/^WC_LIB_FILES: //p')" \
 	  --libs-bc "$$($(PNR_MAKE) -s print-BC_LIB_FILES | sed -n 's/^BC_LIB_FILES: //p')"
 
@@ -188,5 +192,5 @@ mutants:
 	python3 dv/mutants/run.py --jobs $(MUTANT_JOBS) $(MUTANT_ARGS)
 
 clean:
-	rm -rf $(BUILD)/regress $(BUILD)/syn $(BUILD)/pnr $(BUILD)/pnr_reduced $(BUILD)/gate \
+	rm -rf $(BUILD)/regress $(BUILD)/syn $(BUILD)/syn_* $(BUILD)/pnr $(BUILD)/pnr_* $(BUILD)/gate \
 	  $(BUILD)/mutants $(BUILD)/formal $(INFRA)
