@@ -128,12 +128,15 @@ def read_units(path, design, total_cells, total_area):
         name, body = block.split(" ===\n", 1)
         cells = re.search(r"^\s*(\d+)\s+\S+\s+cells$", body, re.MULTILINE)
         area = re.search(rf"Chip area for module '\\{re.escape(name)}': ([\d.]+)", body)
-        if not (cells and area):
+        # A module of submodules only has no cell count line
+        empty = area and float(area.group(1)) == 0 and not re.search(r"\d\s+[\d.]+\s+\S+$",
+                                                                     body, re.MULTILINE)
+        if not (area and (cells or empty)):
             fail(f"the statistics of {name} lack the cell count or chip area line")
         subs = re.search(r"^\s*\d+\s+-\s+submodules\n((?:\s*\d+\s+-\s+\S+\n)*)", body,
                          re.MULTILINE)
         subs = re.findall(r"(\d+)\s+-\s+(\S+)", subs.group(1)) if subs else []
-        modules[name] = (int(cells.group(1)), float(area.group(1)),
+        modules[name] = (int(cells.group(1)) if cells else 0, float(area.group(1)),
                          [(sub, int(number)) for number, sub in subs])
 
     # Cells and area of a module with its submodules, added to its units
