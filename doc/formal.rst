@@ -939,12 +939,12 @@ wall-clock time on a shared machine.
    * - ``latency_pair``
      - abc bmc3
      - 61
-     - 440
+     - 269
      - FAIL, known (counterexample), last step checked 51
    * - ``aging_limit``
      - smtbmc yices
      - 56
-     - 157
+     - 91
      - PASS
    * - ``cover_safety``
      - smtbmc yices
