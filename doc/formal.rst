@@ -419,7 +419,9 @@ lists the tasks and what each one assumes.
 
 P5 is asserted in safety form: the request shadow counts the cycles since
 each open request was registered, and the assertion holds the count below
-48 until the grant. The latency tasks are listed below.
+48 until the grant. The latency tasks run on the full harness and assume
+no lemma of another task, only the class of Section 2. They are listed
+below.
 
 .. list-table:: Latency tasks
    :header-rows: 1
@@ -934,7 +936,7 @@ wall-clock time on a shared machine.
    * - ``latency_case``
      - abc bmc3
      - 61
-     - 218
+     - 94
      - PASS
    * - ``latency_pair``
      - abc bmc3
