@@ -7,33 +7,36 @@
 module bdt_adm_csa_tree
   import bdt_pkg::*;
 #(
-    parameter int unsigned OPERANDS = MaxEntries
+    parameter int unsigned OPERANDS = MaxEntries,
+    parameter int unsigned WIDTH    = WeightWidth + 1
 ) (
     // Clock and reset serve the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  logic                  clk_i,
-    input  logic                  rst_ni,
+    input  logic                           clk_i,
+    input  logic                           rst_ni,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  sum_t [OPERANDS-1:0]   operand_i,
-    output sum_t [         1:0]   pair_o
+    input  logic [OPERANDS-1:0][WIDTH-1:0] operand_i,
+    output sum_t [         1:0]            pair_o
 );
 
   localparam int unsigned Slots = (OPERANDS < 2) ? 2 : OPERANDS;
 
   `BDT_ASSERT_INIT(TreeHasOperands, OPERANDS >= 1)
+  `BDT_ASSERT_INIT(TreeFitsSum, WIDTH <= SumWidth)
 
   // ==========================================================================
   // Wallace reduction
   // ==========================================================================
 
-  // Each pass replaces every group of three by a sum and a shifted carry,
-  // so the pair is exact modulo 2**SumWidth.
+  // Operands are signed and extended inside, so the reduction sees their
+  // copied sign bits. Each pass replaces every group of three by a sum and
+  // a shifted carry, so the pair is exact modulo 2**SumWidth.
   always_comb begin
     sum_t        [Slots-1:0] level;
     sum_t        [Slots-1:0] reduced;
     int unsigned             count;
     level = '0;
-    for (int unsigned j = 0; j < OPERANDS; j++) level[j] = operand_i[j];
+    for (int unsigned j = 0; j < OPERANDS; j++) level[j] = sum_t'($signed(operand_i[j]));
     count = OPERANDS;
     while (count > 2) begin
       reduced = '0;
@@ -62,7 +65,7 @@ module bdt_adm_csa_tree
 
   always_comb begin
     plain = '0;
-    for (int unsigned j = 0; j < OPERANDS; j++) plain += operand_i[j];
+    for (int unsigned j = 0; j < OPERANDS; j++) plain += sum_t'($signed(operand_i[j]));
   end
 
   `BDT_ASSERT(PairMatchesSum, pair_o[0] + pair_o[1] == plain)
