@@ -372,6 +372,179 @@ module bdt_admission_tb
   endtask
 
   // ==========================================================================
+  // Window rooms with the empty suffix
+  // ==========================================================================
+
+  // Domain 0 holds five certain modules at the positions below; modules 6,
+  // 8 and 9 have their entries in the other domains disabled. Position 1
+  // holds entry 5, which has no module.
+  localparam int unsigned RoomStep  = 0;  // position 2, weight 15
+  localparam int unsigned RoomFirst = 1;  // position 3, weight 12
+  localparam int unsigned RoomLast  = 8;  // position 4, weight 10
+  localparam int unsigned RoomProbe = 9;  // position 5, weight 13
+  localparam int unsigned RoomSpare = 6;  // position 0, weight 11
+
+  function automatic void room_config(input int unsigned window_up,
+                                      input int unsigned window_down);
+    base_config();
+    for (int unsigned d = 1; d < NumDomains; d++) begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) inside
+            {RoomLast, RoomProbe, RoomSpare}) begin
+          domain_cfg[d].entry[e].enable = 1'b0;
+        end
+      end
+    end
+    domain_cfg[0].normal.up                            = budget_t'(40);
+    domain_cfg[0].normal.down                          = budget_t'(40);
+    domain_cfg[0].normal.window_up                     = window_budget_t'(window_up);
+    domain_cfg[0].normal.window_down                   = window_budget_t'(window_down);
+    domain_cfg[0].fallback                             = domain_cfg[0].normal;
+    domain_cfg[0].entry[entry_of(0, RoomStep)].weight  = weight_t'(15);
+    domain_cfg[0].entry[entry_of(0, RoomFirst)].weight = weight_t'(12);
+    domain_cfg[0].entry[entry_of(0, RoomLast)].weight  = weight_t'(10);
+    domain_cfg[0].entry[entry_of(0, RoomProbe)].weight = weight_t'(13);
+    domain_cfg[0].entry[entry_of(0, RoomSpare)].weight = weight_t'(11);
+    domain_cfg[0].order[0] = entry_id_t'(entry_of(0, RoomSpare));
+    domain_cfg[0].order[1] = entry_id_t'(5);
+    domain_cfg[0].order[2] = entry_id_t'(entry_of(0, RoomStep));
+    domain_cfg[0].order[3] = entry_id_t'(entry_of(0, RoomFirst));
+    domain_cfg[0].order[4] = entry_id_t'(entry_of(0, RoomLast));
+    domain_cfg[0].order[5] = entry_id_t'(entry_of(0, RoomProbe));
+  endfunction
+
+  function automatic logic [NumModules-1:0] modules_of(input int unsigned first,
+                                                       input int second = -1);
+    logic [NumModules-1:0] mask;
+    mask        = '0;
+    mask[first] = 1'b1;
+    if (second >= 0) mask[second] = 1'b1;
+    return mask;
+  endfunction
+
+  // One cycle of a directed sequence: S2 grants and the in-flight set of the
+  // cycle, the entries of domain 0 that its S1 leaves pending, then the
+  // budget checks. Granted modules leave req_i in the next cycle, as they
+  // leave the request register.
+  task automatic expect_cycle(input logic [NumModules-1:0] granted,
+                              input logic [NumModules-1:0] granted_on,
+                              input int unsigned left_pending, input string what);
+    settle();
+    expect_grants(granted, granted_on, what);
+    if (in_flight !== granted) begin
+      fail($sformatf("%s: in_flight_o %b, expected %b", what, in_flight, granted));
+    end
+    expect_denied(0, left_pending, what);
+    check_step();
+    tick();
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      if (granted[m]) begin
+        req[m]        = '0;
+        module_off[m] = !granted_on[m];
+      end
+    end
+  endtask
+
+  task automatic request(input logic [NumModules-1:0] modules, input dir_e dir);
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      if (modules[m]) req[m] = '{valid: 1'b1, dir: dir};
+    end
+  endtask
+
+  task automatic quiet_cycles(input int unsigned count, input string what);
+    repeat (count) expect_cycle('0, '0, 0, what);
+  endtask
+
+  // The certain head of domain 0 is read through a scan: of two ON requests
+  // at positions 4 and 5 whose weights exceed the window budget together,
+  // only the one the scan visits first is accepted. Position 5 goes first
+  // only from a head at 5.
+  task automatic probe_head_at_last(input dir_e dir, input string what);
+    logic [NumModules-1:0] pair;
+    pair = modules_of(RoomLast, RoomProbe);
+    request(pair, dir);
+    expect_cycle('0, '0, 1, {what, ", both pending"});
+    expect_cycle(modules_of(RoomProbe), (dir == DirOn) ? modules_of(RoomProbe) : '0, 1,
+                 {what, ", position 5 granted first"});
+  endtask
+
+  // S2 steps h = +sign x 15 in cycle t while two certain requests of the
+  // opposite direction wait at positions 3 and 4, with the certain head at
+  // 3. The window that holds the new step may leave h out, so the scan
+  // accepts position 3 and stops at position 4, which waits until the step
+  // of position 3 leaves the suffixes after cycle t + 7.
+  task automatic run_window_room(input dir_e wait_dir, input string side);
+    dir_e step_dir;
+    logic [NumModules-1:0] both;
+    logic [NumModules-1:0] on_if_waiting;
+    step_dir      = (wait_dir == DirOn) ? DirOff : DirOn;
+    both          = modules_of(RoomFirst, RoomLast);
+    on_if_waiting = (wait_dir == DirOn) ? '1 : '0;
+    restart();
+    clear_history();
+
+    // Modules start in the state their requests need
+    if (step_dir == DirOff) begin
+      request(modules_of(RoomStep), DirOn);
+      expect_cycle('0, '0, 0, {side, ": setup, step module accepted"});
+      expect_cycle(modules_of(RoomStep), modules_of(RoomStep), 0, {side, ": setup grant"});
+    end else begin
+      request(both, DirOn);
+      expect_cycle('0, '0, 0, {side, ": setup, waiting modules accepted"});
+      expect_cycle(both, both, 0, {side, ": setup grant"});
+    end
+    quiet_cycles(WindowLength, {side, ": setup history clears"});
+
+    // t - 1: the step module at position 2 is accepted and the head moves to 3
+    request(modules_of(RoomStep), step_dir);
+    expect_cycle('0, '0, 0, {side, ": t - 1, step accepted"});
+
+    // t: h(t) = -+15; position 3 accepted, position 4 stopped
+    request(both, wait_dir);
+    expect_cycle(modules_of(RoomStep), (step_dir == DirOn) ? modules_of(RoomStep) : '0, 1,
+                 {side, ": t, position 3 accepted and position 4 stopped"});
+
+    // t + 1: position 3 granted; the head stays at 4
+    expect_cycle(modules_of(RoomFirst), on_if_waiting & modules_of(RoomFirst), 1,
+                 {side, ": t + 1, position 3 granted"});
+    for (int unsigned k = 2; k <= 7; k++) begin
+      expect_cycle('0, '0, 1, $sformatf("%s: t + %0d, position 4 still outside the window", side, k));
+    end
+
+    // t + 8: the step of position 3 has left every suffix
+    expect_cycle('0, '0, 0, {side, ": t + 8, position 4 accepted"});
+    expect_cycle(modules_of(RoomLast), on_if_waiting & modules_of(RoomLast), 0,
+                 {side, ": t + 9, position 4 granted"});
+
+    // Head after position 4 was accepted without a stop: 5
+    if (wait_dir == DirOn) begin
+      request(both, DirOff);
+      expect_cycle('0, '0, 0, {side, ": probe setup, positions 3 and 4 accepted OFF"});
+      expect_cycle(both, '0, 0, {side, ": probe setup grant"});
+      probe_head_at_last(DirOn, {side, ": head probe"});
+    end else begin
+      request(modules_of(RoomLast, RoomProbe), DirOn);
+      expect_cycle('0, '0, 0, {side, ": probe setup, positions 4 and 5 accepted ON"});
+      expect_cycle(modules_of(RoomLast, RoomProbe), modules_of(RoomLast, RoomProbe), 0,
+                   {side, ": probe setup grant"});
+      probe_head_at_last(DirOff, {side, ": head probe"});
+    end
+
+    // The stopped entry follows once the window allows it
+    serve(modules_of(RoomLast), (wait_dir == DirOn) ? DirOn : DirOff, 20, {side, ": probe drain"});
+  endtask
+
+  task automatic test_q1_window_room_up();
+    room_config(20, 40);
+    run_window_room(DirOn, "up");
+  endtask
+
+  task automatic test_q1_window_room_down();
+    room_config(40, 20);
+    run_window_room(DirOff, "down");
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -396,6 +569,8 @@ module bdt_admission_tb
       "bypass_lone_hint": test_bypass_lone_hint();
       "denied_count":     test_denied_count();
       "aging_shared":     test_aging_shared();
+      "q1_window_room_up":   test_q1_window_room_up();
+      "q1_window_room_down": test_q1_window_room_down();
       default:            fail($sformatf("unknown test '%s'", test_name));
     endcase
 
