@@ -397,6 +397,7 @@ package bdt_model_pkg;
       logic [MaxDomains-1:0]     fallback;
       bit                        wake;
       bit                        available;
+      bit                        withdrawn;
       bit                        off_registered;
       int unsigned               settle;
       int unsigned               limit;
@@ -539,18 +540,21 @@ package bdt_model_pkg;
           residency[m] = residency[m] - 1;
         end
 
+        withdrawn = !available && access_last[m] && !access[m];
         if (available) begin
           chatter_count[m] = 0;
-        end else if (access_last[m] && !access[m] && chatter_count[m] < 15) begin
+        end else if (withdrawn && chatter_count[m] < 15) begin
           chatter_count[m] = chatter_count[m] + 1;
         end
-        // A flag clear loses against a set condition of the same cycle
+        // A flag clear loses against a set condition of the same cycle. The
+        // chatter flag is set only by a withdrawn demand, so neither a lowered
+        // limit nor a clear sets it again while the count stays where it is.
         if (access_clear[m]) begin
           chatter_flag[m] = 1'b0;
           stuck_flag[m]   = 1'b0;
         end
         limit = int'(active_cfg.global_cfg.chatter_limit);
-        if (limit != 0 && chatter_count[m] >= limit) chatter_flag[m] = 1'b1;
+        if (withdrawn && limit != 0 && chatter_count[m] >= limit) chatter_flag[m] = 1'b1;
 
         if (!access[m]) begin
           stuck_count[m] = 0;

@@ -1003,16 +1003,14 @@ task automatic test_apb_irq_flags();
   apb_write_word(RegIrqStatus, 32'h1F);
   write_shadow(reset_domains());
 
-  // Chatter: a limit of 1 and one withdrawn demand on an OFF module
+  // Chatter: a limit of 1 and one withdrawn demand on an OFF module. The
+  // count stays at the limit through the clears of the flag.
   chatter = ModCrypto;
-  // The count stays at 1 while the module is OFF, so the limit goes back to 4
-  // before the flag is cleared.
   apb_write_word(RegMonitor, 32'h0080_0001);
   set_access(chatter, 1'b1);
   tick();
   set_access(chatter, 1'b0);
   wait_bit(RegAccessFlag0 + 4 * (chatter / 32), chatter % 32, 20, "access flag");
-  apb_write_word(RegMonitor, 32'h0080_0004);
   flag_case(RegAccessFlag0 + 4 * (chatter / 32), chatter % 32, IrqAccess, "access flag");
   free_access(chatter);
 
@@ -1042,6 +1040,157 @@ task automatic test_apb_irq_flags();
   end
   expect_read(RegIrqStatus, 32'h0, "IRQ_STATUS at the end");
   drain(2000);
+endtask
+
+// ============================================================================
+// chatter_lowered_limit and chatter_clear_unavailable
+// ============================================================================
+
+localparam int unsigned ChatterModule = ModCrypto;
+
+function automatic int unsigned chatter_flag_address();
+  return RegAccessFlag0 + 4 * (ChatterModule / 32);
+endfunction
+
+function automatic logic [31:0] monitor_word(input int unsigned chatter_limit);
+  return {8'd0, ResetConfig.global_cfg.stuck_limit, 12'd0, 4'(chatter_limit)};
+endfunction
+
+// Reads the chatter module's flag in the access phase of the next cycle
+task automatic expect_chatter_flag(input bit expected, input string what);
+  logic [31:0] value;
+  bit          error;
+  apb_access(1'b0, chatter_flag_address(), '0, '0, value, error);
+  if (error) fail($sformatf("%s: flag read ended with pslverr_o", what));
+  if (value[ChatterModule % 32] !== expected) begin
+    fail($sformatf("%s: chatter flag of module %0d reads %b in cycle %0d, expected %b", what,
+                   ChatterModule, value[ChatterModule % 32], cycle, expected));
+  end
+endtask
+
+task automatic expect_access_status(input bit expected, input string what);
+  logic [31:0] value;
+  apb_read_word(RegIrqStatus, value);
+  if (value[IrqAccess] !== expected) begin
+    fail($sformatf("%s: IRQ_STATUS.ACCESS_FLAGGED reads %b, expected %b", what, value[IrqAccess],
+                   expected));
+  end
+endtask
+
+// One withdrawn demand with the flag read in the cycle of the falling edge
+// and in the next one
+task automatic withdraw_and_read(input bit in_edge_cycle, input bit after, input string what);
+  set_access(ChatterModule, 1'b1);
+  tick();
+  set_access(ChatterModule, 1'b0);
+  expect_chatter_flag(in_edge_cycle, {what, ", cycle of the falling edge"});
+  expect_chatter_flag(after, {what, ", cycle after the falling edge"});
+  if (clk_en_o[ChatterModule] !== 1'b0) fail($sformatf("%s: a one-cycle demand woke the module",
+                                                       what));
+endtask
+
+// Write of 1 to the flag in access phase a; the clear acts in a + 1, so the
+// flag reads 0 from a + 2 unless a withdrawal in a + 1 sets it again.
+task automatic clear_chatter_flag(input bit withdraw_with_clear, input string what);
+  logic [31:0] value;
+  bit          error;
+  set_access(ChatterModule, withdraw_with_clear);
+  apb_access(1'b1, chatter_flag_address(), 32'(1) << (ChatterModule % 32), 4'hF, value, error);
+  if (error) fail($sformatf("%s: flag clear ended with pslverr_o", what));
+  set_access(ChatterModule, 1'b0);
+  expect_chatter_flag(1'b1, {what, ", cycle the clear acts"});
+  expect_chatter_flag(withdraw_with_clear, {what, ", cycle after the clear"});
+endtask
+
+task automatic chatter_start();
+  cycle_limit = 20000;
+  stop_random_traffic();
+  reset_for(3);
+  ticks(10);
+  if (clk_en_o[ChatterModule] !== 1'b0) fail("chatter module not OFF after reset");
+endtask
+
+// The count of withdrawn demands is above a limit lowered under it, and the
+// flag waits for the next withdrawn demand.
+task automatic test_chatter_lowered_limit();
+  chatter_start();
+
+  // Three withdrawals stay below the reset limit of 4
+  for (int unsigned i = 0; i < 3; i++) begin
+    withdraw_and_read(1'b0, 1'b0, $sformatf("withdrawal %0d at limit 4", i + 1));
+    ticks(2);
+  end
+
+  // Limit lowered to 2 under a count of 3
+  apb_write_word(RegMonitor, monitor_word(2));
+  for (int unsigned i = 0; i < 20; i++) expect_chatter_flag(1'b0, "count 3 above a limit of 2");
+  expect_access_status(1'b0, "count 3 above a limit of 2");
+
+  // The next withdrawal sets the flag at the end of its cycle
+  withdraw_and_read(1'b0, 1'b1, "withdrawal 4 at limit 2");
+  expect_access_status(1'b1, "flag set by withdrawal 4");
+
+  // Cleared with the count above the limit, and set by the next withdrawal
+  ticks(4);
+  clear_chatter_flag(1'b0, "clear at count 4, limit 2");
+  for (int unsigned i = 0; i < 10; i++) expect_chatter_flag(1'b0, "count 4 above a limit of 2");
+  apb_write_word(RegMonitor, monitor_word(1));
+  for (int unsigned i = 0; i < 10; i++) expect_chatter_flag(1'b0, "count 4 above a limit of 1");
+  withdraw_and_read(1'b0, 1'b1, "withdrawal 5 at limit 1");
+
+  // A limit of 0 turns the check off
+  clear_chatter_flag(1'b0, "clear before the limit of 0");
+  apb_write_word(RegMonitor, monitor_word(0));
+  withdraw_and_read(1'b0, 1'b0, "withdrawal 6 at limit 0");
+
+  apb_write_word(RegMonitor, monitor_word(ResetConfig.global_cfg.chatter_limit));
+  apb_write_word(RegIrqStatus, 32'(1 << IrqAccess));
+  expect_access_status(1'b0, "end");
+  drain(1000);
+endtask
+
+// A clear while the module is unavailable leaves the count, so the flag
+// stays clear until the next withdrawn demand, which sets it at once.
+task automatic test_chatter_clear_unavailable();
+  longint last_high;
+  chatter_start();
+
+  // Four withdrawals reach the reset limit of 4
+  for (int unsigned i = 0; i < 3; i++) begin
+    withdraw_and_read(1'b0, 1'b0, $sformatf("withdrawal %0d", i + 1));
+    ticks(2);
+  end
+  withdraw_and_read(1'b0, 1'b1, "withdrawal 4");
+  ticks(3);
+
+  // Clear while OFF: the flag and then the status bit stay clear
+  clear_chatter_flag(1'b0, "clear at count 4");
+  for (int unsigned i = 0; i < 20; i++) expect_chatter_flag(1'b0, "count 4 after the clear");
+  apb_write_word(RegIrqStatus, 32'(1 << IrqAccess));
+  expect_access_status(1'b0, "status clear after the flag clear");
+
+  // Withdrawal 5 sets it again
+  withdraw_and_read(1'b0, 1'b1, "withdrawal 5 after the clear");
+  ticks(3);
+
+  // A clear that acts in the cycle of a withdrawal loses
+  clear_chatter_flag(1'b1, "clear with withdrawal 6");
+  for (int unsigned i = 0; i < 5; i++) expect_chatter_flag(1'b1, "after a clear that lost");
+
+  // Clear again, then let the module become available, which clears the count
+  clear_chatter_flag(1'b0, "clear at count 6");
+  hold_until_available(ChatterModule, 3, last_high);
+  wait_off(ChatterModule, 200);
+  for (int unsigned i = 0; i < 3; i++) begin
+    withdraw_and_read(1'b0, 1'b0, $sformatf("withdrawal %0d after the module was available", i + 1));
+    ticks(2);
+  end
+  withdraw_and_read(1'b0, 1'b1, "withdrawal 4 after the module was available");
+
+  clear_chatter_flag(1'b0, "final clear");
+  apb_write_word(RegIrqStatus, 32'(1 << IrqAccess));
+  expect_access_status(1'b0, "end");
+  drain(1000);
 endtask
 
 // ============================================================================

@@ -776,6 +776,7 @@ package bdt_tb_check_pkg;
       bit          idle;
       bit          present;
       bit          reissued;
+      bit          withdrawn;
 
       count = prog_effective[m];
       wired = prog_count[m];
@@ -964,14 +965,15 @@ package bdt_tb_check_pkg;
       end else if (residency[m] > 0) begin
         residency[m]--;
       end
+      withdrawn = !available && access_last[m] && !access;
       if (available) begin
         chatter_count[m] = 0;
-      end else if (access_last[m] && !access && chatter_count[m] < 15) begin
+      end else if (withdrawn && chatter_count[m] < 15) begin
         chatter_count[m]++;
       end
       if (access_clear[m]) flagged[m] = 1'b0;
       limit = int'(cfg.global_cfg.chatter_limit);
-      if (limit != 0 && chatter_count[m] >= limit) flagged[m] = 1'b1;
+      if (withdrawn && limit != 0 && chatter_count[m] >= limit) flagged[m] = 1'b1;
       if (!access) begin
         stuck_count[m] = 0;
       end else if (stuck_tick && stuck_count[m] < (1 << StuckLimitWidth) - 1) begin
