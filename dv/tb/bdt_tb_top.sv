@@ -770,6 +770,7 @@ module bdt_tb_top
   `include "bdt_tb_prog_tests.svh"
   `include "bdt_tb_cfg_tests.svh"
   `include "bdt_tb_pair_tests.svh"
+  `include "bdt_tb_queue_tests.svh"
 
   // ==========================================================================
   // Run-time setup
@@ -1033,6 +1034,10 @@ module bdt_tb_top
   `BDT_TEST("apb_strobes_prot", test_apb_strobes_prot)
   `BDT_TEST("apb_irq_flags", test_apb_irq_flags)
   `BDT_TEST("apb_reset", test_apb_reset)
+  `BDT_TEST("chatter_lowered_limit", test_chatter_lowered_limit)
+  `BDT_TEST("chatter_clear_unavailable", test_chatter_clear_unavailable)
+  `BDT_TEST("q2_commit_permutes_order", test_q2_commit_permutes_order)
+  `BDT_TEST("q2_effective_enable_load", test_q2_effective_enable_load)
   `BDT_TEST("cfg_reject_sub_count", test_cfg_reject_sub_count)
   `BDT_TEST("cfg_sub_count_commit", test_cfg_sub_count_commit)
   `BDT_TEST("r2_commit_during_walk", test_r2_commit_during_walk)
