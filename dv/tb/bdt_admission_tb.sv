@@ -424,9 +424,13 @@ module bdt_admission_tb
     return mask;
   endfunction
 
+  // Entries of domain 0 that the scan of the cycle before left pending
+  int unsigned denied_before;
+
   // One cycle of a directed sequence: S2 grants and the in-flight set of the
   // cycle, the entries of domain 0 that its S1 leaves pending, then the
-  // budget checks. Granted modules leave req_i in the next cycle, as they
+  // budget checks. The denied count of the scan is seen on denied_o one
+  // cycle later. Granted modules leave req_i in the next cycle, as they
   // leave the request register.
   task automatic expect_cycle(input logic [NumModules-1:0] granted,
                               input logic [NumModules-1:0] granted_on,
@@ -436,7 +440,8 @@ module bdt_admission_tb
     if (in_flight !== granted) begin
       fail($sformatf("%s: in_flight_o %b, expected %b", what, in_flight, granted));
     end
-    expect_denied(0, left_pending, what);
+    expect_denied(0, denied_before, {what, ", denied by the scan before"});
+    denied_before = left_pending;
     check_step();
     tick();
     for (int unsigned m = 0; m < NumModules; m++) begin
@@ -484,6 +489,7 @@ module bdt_admission_tb
     on_if_waiting = (wait_dir == DirOn) ? '1 : '0;
     restart();
     clear_history();
+    denied_before = 0;
 
     // Modules start in the state their requests need
     if (step_dir == DirOff) begin
