@@ -42,7 +42,7 @@ UNIT_GROUPS = [
 # Units of the statistics by module name, in print order. The instances of a
 # unit are those of its first module.
 UNITS = [
-    ("admission queues", ["bdt_adm_queue", "bdt_adm_prefix", "bdt_adm_csa_tree"]),
+    ("admission queues", ["bdt_adm_queue", "bdt_adm_scan", "bdt_adm_prefix", "bdt_adm_csa_tree"]),
     ("admission engine without queues",
      ["bdt_admission", "bdt_adm_window", "bdt_adm_grant", "bdt_adm_aging", "bdt_adm_bypass"]),
     ("activity monitors and stuck tick", ["bdt_activity_monitor", "bdt_tick"]),
