@@ -5,6 +5,7 @@ rtl/bdt_prog_seq.sv
 rtl/bdt_avail.sv
 rtl/bdt_adm_prefix.sv
 rtl/bdt_adm_csa_tree.sv
+rtl/bdt_adm_scan.sv
 rtl/bdt_adm_queue.sv
 rtl/bdt_adm_window.sv
 rtl/bdt_adm_grant.sv
