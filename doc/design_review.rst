@@ -401,7 +401,7 @@ weights and the others from the rules.
 
 The S1 scan was rebuilt in position order, with the entries gathered into
 scan slots from registered copies of the order and the heads, prefix sums,
-one set of rooms per domain, a first-failure search and a scatter back to
+rooms formed once per domain, a first-failure search and a scatter back to
 the entries. The new structure was read against
 the admission rules for cases in which it would accept or move heads
 differently, or miss its area or timing budget. The table lists the
@@ -439,17 +439,21 @@ findings.
      - The copies of the order, classes and candidates load every cycle,
        and a cycle in which they differ from the live values accepts
        nothing and holds the heads.
-     - top / q2_commit_permutes_order and q2_effective_enable_load
+     - top / q2_commit_permutes_order and q2_effective_enable_load,
+       top_reduced / q2_commit_permutes_order
    * - Q3
      - Prefix levels in carry-save, a head correction, a room adder after
        the step tree and two crossbars add up to more logic than the flat
        trees that missed the clock.
      - high
-     - The slots are gathered already rotated to their heads, the selects
-       come from registers, and the step and the certain total reach the
-       compares through rooms formed once per domain beside the prefix
-       networks.
-     - path table of ``make synth`` in the README
+     - The order copy is held already rotated to each head, so the gather
+       selects come from registers and no head correction is needed. The
+       prefix sums stay in carry-save form, and the step and the certain
+       total reach every check through rooms kept as carry-save pairs, so
+       the only carry chain of a check is its sign. The first failure is a
+       log-depth OR network.
+     - path table of ``make synth`` in the README; the queue still misses
+       the clock before placement (README, known issues)
    * - Q4
      - Four 12-entry queues of about 8,000 cells and the rest of the block
        exceed the 60,000-cell layout limit.
