@@ -14,12 +14,13 @@ PLATFORM = "asap7"
 # Path groups by the registers they end on. A unit is named by patterns on
 # the full instance name, which match the flat and the hierarchical netlist.
 GROUPS = [
-    ("S1 scan to accept registers", "-to [unit {*u_queue[./]accept_[oq]*}]"),
+    ("S1 scan to accept and denied registers",
+     "-to [unit {*u_queue[./]accept_[oq]* *u_queue[./]denied_q*}]"),
     ("S2 step from accept to accept registers",
      "-from [unit {*u_queue[./]accept_[oq]*}] -to [unit {*u_queue[./]accept_[oq]*}]"),
     ("window", "-to [unit {*u_window[./]*}]"),
-    ("S2 grant, heads and request formation",
-     "-to [unit {*u_queue[./]head_* *u_grant[./]* *u_gate[./]*}]"),
+    ("S2 grant, heads, order copies, requests",
+     "-to [unit {*u_queue[./]head_* *u_queue[./]slot_entry_* *u_grant[./]* *u_gate[./]*}]"),
     ("aging", "-to [unit {*u_aging[./]*}]"),
     ("bypass from hint_i", "-from [get_ports hint_i*]"),
     ("activity monitor", "-to [unit {*u_monitor[./]*}]"),
@@ -28,6 +29,10 @@ GROUPS = [
     ("telemetry", "-to [unit {*u_telemetry[./]*}]"),
     ("APB read data to prdata_o", "-to [get_ports prdata_o*]"),
 ]
+
+# Every other register, so that a new register outside the groups is seen
+GROUPS.append(("other registers", "-to [unit {*} {%s}]" % " ".join(
+    " ".join(re.findall(r"-to \[unit \{([^}]*)\}", options)) for _, options in GROUPS)))
 
 # A unit synthesized alone has none of the instance names above, so its paths
 # are grouped by their ends. Its ports carry the input and output delays of
