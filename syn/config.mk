@@ -45,15 +45,12 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
-# With the configuration unit every queue weight and order is a register,
-# and one admission queue of 12 entries maps to about 37,000 cells. Flat,
-# ABC gets the whole design as one network and a full-size run was still
-# mapping after 88 minutes. Kept hierarchical, each module is mapped on its
-# own, and the area script maps a queue in about 5 minutes on a loaded
-# machine against 18 with the speed script.
+# Kept hierarchical, each module is mapped on its own. The speed script
+# maps the admission queue both smaller and faster than the area script,
+# which left its adders and OR trees as chains, so it is used.
 export SYNTH_HIERARCHICAL      = 1
 export SYNTH_MINIMUM_KEEP_SIZE = 0
-export ABC_AREA                = 1
+export ABC_AREA                = 0
 
 # ============================================================================
 # Corners
