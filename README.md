@@ -161,7 +161,7 @@ measured each one. Test names are given as bench / test.
 | Budgets per cycle and per window in every domain | never exceeded in any test, formal_sim / fallback_bypass included since the bypass fit bit checks the lower window | never | `make test` (independent checkers) |
 | Configuration change while transitions are pending | every pending request granted once under the new set, budgets held across the swap, both builds | as review O5 | `make test` (top / cfg_o5_commit_pending, top_reduced / cfg_o5_commit_pending) |
 | Line and branch coverage of the RTL | 97.4% of lines and 99.1% of branches over the 177 tests that passed of 179 in a local run of `.ci/run` on a clean clone; every file at 90% or more except the layout tables of `bdt_pkg.sv` and an elaboration check of `bdt_regs.sv` (5 of 6 branches), which the landed exclusion list now leaves out with their reasons; the two failing tests were corrected afterwards and are not in those figures | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
-| Mutants of all seven units, 44 rows | 38 killed, 6 proved equivalent by eqy, none waived, in four runs of `make mutants MUTANT_JOBS=3` selected by row (load average 10 to 30 on 8 cores): the 14 rows of the position-order scan in 2,994 s, then the other 30 rows in 465 s together (rows M10 and M15 left the table with their lines, M36 and M37 moved, M38 to M45 were drawn and M46 to M51 chosen by hand) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| Mutants of all seven units, 48 rows | 44 killed, 4 proved equivalent by eqy, none waived. The 10 rows on the queue scan reworked for timing (M52 to M57 drawn, M58 to M61 chosen by hand) were killed by adm_formal / random seed 1 and M44 was proved again with the scan module read, in one run of `make mutants MUTANT_JOBS=3` selected by row in 2,582 s (load average 11 to 17 on 8 cores). Rows M38, M39, M46 and M48 to M50 left the table with their lines. M40, M43, M47 and M51 moved with their text into the scan module and M41, M42 and M45 moved within the queue. Those seven were killed on the earlier position-order scan and were not run again on the reworked one. The other rows come from earlier runs | every row killed or proved equivalent, at most two waived | `make mutants` |
 
 The worst setup path of each pipeline group at the slow corner is given
 below (`make synth LAYOUT=1`, the reduced size of 4 domains of 12 entries
