@@ -812,6 +812,15 @@ bound with *Q* > 0 is not the basis of the 48 cycles, because it counts
 every older request, also those in other domains, and charges each a full
 window.
 
+This class does not support the target for a request with an eligible
+request ahead of it. Two shared modules registered in the same cycle and
+kept out by certain modules of their domains until the first is urgent
+leave the second waiting for the first one's slot and then a window of its
+own, 50 cycles at *T* = 39 (formal verification document, Section 6). The
+48-cycle target therefore holds over this class only for a request with
+*Q* = 0, and the class must be restated before the target can be proved
+for every request.
+
 The review's shared-module case B2 has two domains of six entries with every
 weight at its budgets and needs at least 41 cycles in the best order,
 because each domain admits one weight per window.
