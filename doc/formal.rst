@@ -55,8 +55,8 @@ harness by the task named in Section 4. The harness tops are listed below.
      - The engine alone on free requests, OFF states, hints, freezes and
        fallbacks, with the lemmas of the budget proof
    * - ``bdt_formal_queue``
-     - One domain queue with every input and register free, for the sum
-       trees of the scan and the step and for the scan lemma
+     - One domain queue with every input and register free, for the scan
+       lemmas
    * - ``bdt_formal_gates``
      - The availability interface and the sequencer alone on free grants,
        directions and in-flight bits
@@ -79,7 +79,7 @@ The files below are all in ``dv/formal``.
    * - ``bdt_formal_engine.sv``
      - Engine harness and budget lemmas
    * - ``bdt_formal_queue.sv``
-     - Queue harness for the sum trees and the scan lemma
+     - Queue harness for the scan lemmas
    * - ``bdt_formal_gates.sv``
      - Availability harness with its induction invariants
    * - ``bdt_formal_b2.sv``
@@ -269,21 +269,154 @@ into lemmas.
 
 The scan lemma, that what a domain accepts in a cycle fits the budget set
 in use, is proved on one queue (``bdt_formal_queue``) with every input and
-register free. A cycle in which the queue scans has its registered copies
-equal to the live decode, so the lemma needs no induction and never holds
-more than one domain's sums. It is split in three steps, each solved by
-``smtbmc bitwuzla`` in under a minute. The sum step shows that the plain
-sum of what the queue accepts equals the prefix sum of the last entry
-accepted (or the urgent entry) under the scan order. The room step shows
-that a prefix which passes the queue's modular checks fits the set, given
-the trees and the ranges of the history extrema and the step. The last
-step joins the two for every case. Taken whole, the same lemma did not
-finish in 20 minutes on the engine, nor in the 2 minutes it was given on
-one queue with ``smtbmc bitwuzla`` or ``abc pdr``.
+register free. The queue gathers its entries into scan slots (slot *s* of
+a group is queue position head + *s*, the certain group first), takes
+prefix sums of the slot values, compares each slot with rooms computed once
+per domain, finds the first failing slot and scatters the accept bits back
+to the entries. The lemmas follow these steps, and every one of them holds
+in a single cycle, so none needs induction except the head rule. Each lemma
+assumes that the order copy is a permutation of 0 to 5 and that both heads
+are positions (below 6). The engine proves the first (``budget_order``),
+and ``budget_head`` proves the second.
+
+The solvers do not prove, in reasonable time, that a sum taken in entry
+order equals the same operands summed in scan order when the order is
+symbolic: the sum of all six certain values in both orders was still open
+after several minutes with ``smtbmc yices`` and ``smtbmc bitwuzla``.
+Adding one slot at a time is quick, because the two sums then differ by a
+single operand. The masked-sum tasks therefore walk the scan one slot at a
+time, each assuming the slot before. The lemmas are listed below.
+
+.. list-table:: Scan lemmas on one queue
+   :header-rows: 1
+
+   * - Task
+     - Proves
+     - Assumes
+   * - ``budget_prefix``
+     - Each of the three prefix networks (certain values, shared upper and
+       lower magnitudes) equals the running sum of its slot values at every
+       slot
+     - Nothing
+   * - ``budget_trees``
+     - The certain total *T* and the step *h* of the carry-save trees equal
+       the plain sums of their operands
+     - Nothing
+   * - ``budget_gather``
+     - Slot *s* of each group selects the entry at position head + *s*,
+       every entry lies in exactly one slot of each group, and each slot's
+       value and pending bit are those of its entry under the contribution
+       table of Section 7.3 of the interface specification
+     - Order and heads
+   * - ``budget_rooms``
+     - The per-cycle rooms are min(``up``, ``window_up``) and
+       -min(``down``, ``window_down``), the window rooms are ``window_up``
+       - maxE - *h* and -``window_down`` - minE - *h*, and the shared rooms
+       are the same less *T*, all exact
+     - The trees, the ranges of the extrema (0 to 1023) and of *h* (-255
+       to 255)
+   * - ``budget_check_0`` to ``budget_check_11``
+     - The failure bit of scan slot *x* equals the check of Section 7.5 of
+       the interface specification on *U* and *L* of the slot, with *SU* and
+       *SL* from *h* and the extrema. *U* and *L* are running sums in scan
+       order, and a shared slot starts from *T*
+     - The prefix networks, the trees, the gather, the rooms and the ranges
+   * - ``budget_check_urgent``
+     - The urgent check equals the same check on the urgent entry alone
+     - At most one urgent entry, the trees, the rooms and the ranges
+   * - ``budget_first``
+     - The queue accepts nothing while frozen, held or changing its order,
+       the urgent entry alone if it passes, and otherwise exactly the
+       pending entries visited before the first failing visited entry
+     - Order and heads, with the slot failure bits cut free
+   * - ``budget_head``
+     - The heads stay below 6, and each head moves as Section 7.8 of the
+       interface specification states (depth 2, from a reset)
+     - Order, with the slot failure bits cut free
+   * - ``budget_masked_0`` to ``budget_masked_11``
+     - For scan slot *x*, the sum of the group's pending entries visited up
+       to the slot, taken in entry order, equals the running sum in scan
+       order (certain group for *x* below 6, both shared magnitudes above)
+     - Order, heads, and the same lemma for slot *x* - 1 within the group
+   * - ``budget_scan_certain``, ``budget_scan_shared``,
+       ``budget_scan_none``, ``budget_scan_urgent``
+     - What the queue accepts fits ``up``, ``down`` and the windows of the
+       set in use, in four cases: the first failing entry is certain,
+       shared, there is none, or the domain has an urgent entry
+     - Every lemma above, with at most one urgent entry and the ranges
+
+As a check that the assumptions leave the cases open, a copy of the
+harness asserted instead that no partial acceptance (and, in the shared
+case, none with a shared entry) occurs. ``budget_scan_certain``,
+``budget_scan_shared`` and ``budget_scan_urgent`` then failed in their
+induction steps, so each case is reachable under the assumed lemmas. The
+copy was not kept.
+
+The scan lemma sums the accepted entries with their certain and shared
+parts apart. The engine sums the same terms in one sum, which is equal by
+reordering, so it takes the lemma unchanged.
+
+The position-order scan replaced a scan with one masked carry-save tree per
+entry over every entry ahead of it. An equivalence check of the two was run
+once, outside the repository, with the earlier file taken from history
+(``git show bcade1e:rtl/bdt_adm_queue.sv``, module renamed). The miter
+drives both queues from reset with the same free inputs, assumes that
+positions 0 to *N* - 1 of the order are a permutation of 0 to *N* - 1 in
+every cycle and that the extrema lie in [0, 6 * *N* * 31] and [-6 * *N* *
+31, 0], and asserts that ``accept_o``, ``step_o``, ``urgent_o``,
+``requested_o`` and ``accepted_o`` are equal in every cycle and that the new
+``denied_o`` equals the earlier one of the cycle before (0 in the first
+cycle). Both queues reset to the same reversed order with fixed candidate
+and class masks. The induction invariants are equal heads, accept
+registers, accepted directions and class copies, heads below *N*, and the
+earlier position copies being the inverse of the new order copy. At *N* = 6
+the miter holds 311 flip-flops and about 30,000 AND gates. The check did
+not decide on the shared machine. The table gives each attempt.
+
+.. list-table:: Equivalence attempts
+   :header-rows: 1
+
+   * - Size
+     - Engine
+     - Mode
+     - Result
+   * - *N* = 6
+     - ``smtbmc yices``
+     - k-induction, k = 1, with the invariants
+     - Base case passed, induction step open after 21 minutes, stopped
+   * - *N* = 6
+     - ``abc pdr``
+     - Unbounded, without the invariants
+     - Frame 3 after 20 minutes, stopped
+   * - *N* = 6
+     - ``smtbmc bitwuzla``
+     - One cycle of the induction step, split into one entry's failure bit
+       or the accept bits and heads
+     - Open after 4 minutes each, stopped
+   * - *N* = 6
+     - ``smtbmc yices``
+     - One cycle of the induction step, with both scans' failure bits cut
+       free and assumed equal entry by entry (extrema within 1023)
+     - Open after 13 minutes, stopped
+   * - *N* = 6
+     - ``abc bmc3``
+     - Bounded, from reset
+     - Frames 0 and 1 hold, frame 2 open after 19 minutes, stopped
+   * - *N* = 12
+     - ``abc bmc3``
+     - Bounded, from reset
+     - Frames 0 and 1 hold, frame 2 open after 6 minutes, stopped
+
+Each cycle of the check is a combinational equivalence between sums taken
+per entry in entry order and prefix sums in scan order under a symbolic
+order, which the solvers do not prove whole (see above). The scan lemmas
+establish the same step one slot at a time for the new queue only. The
+equivalence is therefore not proved, and the new queue rests on the scan
+lemmas and on the reference scan that every simulation bench checks.
 
 The budget group (``budget_engine``) then takes the scan lemma as given.
-Its script cuts the queue's check results (``over`` and ``urgent_pass``)
-into free signals with ``cutpoint``, so the solver sees the step and window
+Its script cuts the queue's check results (``slot_over`` and
+``urgent_pass``) into free signals with ``cutpoint``, so the solver sees the step and window
 arithmetic only. The cut design allows every acceptance the real one
 allows, and the assumed lemmas constrain it, so a proof on it holds for
 the design. A lemma proved by one task is assumed by another only when the
@@ -328,35 +461,17 @@ lists the tasks and what each one assumes.
      - Full
      - P6
      - P2 (``edges``)
-   * - ``budget_tree_*``
+   * - ``budget_prefix`` to ``budget_scan_urgent``
      - Queue
-     - Each carry-save pair of the scan (12 tasks) and of the step equals
-       the plain sum of its operands
-     - Nothing
+     - The scan lemmas of the table above, ending in the scan lemma: what
+       the queue accepts fits ``up``, ``down`` and the windows of the set
+       in use
+     - Their own side conditions (table above)
    * - ``budget_order``
      - Engine
-     - At most one urgent entry per domain, and the entries a domain accepts
-       are exactly the pending entries scanned no later than the last one
-       accepted
-     - The trees
-   * - ``budget_sum_*``
-     - Queue
-     - For each case (last entry accepted 0 to 5, or ``urgent``), the
-       plain sum of what the queue accepts on each side equals the prefix
-       sum of that entry or the urgent entry's own step
-     - The scan order
-   * - ``budget_room_*``
-     - Queue
-     - For each case, a prefix (or the urgent entry) that passes the
-       queue's checks fits ``up``, ``down`` and the windows of the set in
-       use, with the exact step *h(t)* and the history extrema, while the
-       extrema and the step lie in their ranges
-     - The trees and the scan order
-   * - ``budget_scan``
-     - Queue
-     - What the queue accepts fits ``up``, ``down`` and the windows of the
-       set in use, in every case
-     - The sums and rooms of every case, the scan order
+     - The side conditions of the scan lemmas: at most one urgent entry per
+       domain while it scans, and every order copy is a permutation
+     - The step tree, the heads (``budget_head``)
    * - ``budget_engine``
      - Engine, scan checks cut
      - P1 on ``step_o``: every charged step within ``up`` and ``down`` and
@@ -370,7 +485,8 @@ lists the tasks and what each one assumes.
        the bounds accepted in *t* - 1 (0 when the domain is frozen), a
        charged step after a bypass is the bypassed weight, and the
        registered fit bits imply both window checks of the bypass
-     - The step tree, the scan order and the scan lemma (``budget_scan``)
+     - The step tree, the heads (``budget_head``), the side conditions
+       (``budget_order``) and the scan lemma (``budget_scan_*``)
    * - ``budget``
      - Full
      - P1 at the clock enables, with the invariants that the clock-enable
@@ -436,34 +552,29 @@ run, with the reason from ``ci.list``. ``run_formal.py`` stops with an
 error when a task of the ``.sby`` file is missing from ``ci.list`` or a
 listed task does not exist.
 
-The CI set holds the trees, the scan lemma tasks (``budget_sum_*``,
-``budget_room_*`` and ``budget_scan``), ``budget_order``, ``budget``,
-``requests_grant``, ``available``, ``step``, ``latency_case``,
-``b2_first`` and ``b2_last``, 36 tasks in all. ``requests_open`` and
-``requests_kept``, which take about 10 minutes each alone, the three cover
-tasks and ``b2_aging`` run only in the full run, and the undecided tasks
-are reported from the list.
+The CI set holds the scan lemma tasks (``budget_prefix`` to
+``budget_scan_urgent``, 35 tasks), ``budget_order``, ``budget``,
+``requests_grant``, ``available``, ``step``, ``latency_case``, ``b2_first``
+and ``b2_last``, 43 tasks in all. ``requests_open`` and ``requests_kept``,
+which take about 10 minutes each alone, the three cover tasks and
+``b2_aging`` run only in the full run, and the undecided tasks are reported
+from the list.
 
 The CI set was run once in this round through ``make formal-ci
-FORMAL_JOBS=3``, with three jobs because the machine was shared with other
-work (load average about 15 on 8 cores). 36 tasks passed, and ``edges``
-was stopped at the budget of 840 seconds, so the run failed. Every task
-but ``edges`` and the two B2 tasks took under 150 seconds. ``edges`` took
-233 seconds in the round before, on the design before the programmable
-sub-entry counts of the availability interface and the sequencer. Rerun
-alone in this round, it was still open at its time-out of 20 minutes (``abc
-pdr`` at frame 21), so it is now listed as undecided and left to the full
-run, and the CI set holds 36 tasks. The set has not been run with four
-jobs, so whether it meets 8 minutes in CI is not known. Without ``edges``,
-the tasks of the run above add up to about 1,650 seconds of solver time.
+FORMAL_JOBS=4``, on a machine shared with other work (load average about 20
+on 8 cores). All 43 tasks passed, and the run took 442 seconds against its
+budget of 840. Each scan lemma task took 3 to 89 seconds, and the longest
+tasks were ``step`` (264 seconds), ``b2_first`` (190) and ``b2_last``
+(188). ``edges`` is undecided (Section 9) and is left to the full run.
 
 The table below was written by ``run_formal.py --collect`` from the last
 logged run of each task in this round, the CI run above and runs of one or
 two tasks at a time. Tasks marked NOT RUN were not run in this round.
-Their last results, from the round before, are PASS for ``requests_open``
+Their last results, from earlier rounds, are PASS for ``requests_open``
 (503 seconds), ``requests_kept`` (218), ``b2_aging`` (487), and the three
-cover tasks, and a time-out after frame 50 for ``latency`` and
-``aging_limit``. ``b2_free`` was run outside ``run_formal.py`` with longer
+cover tasks, a time-out after frame 50 for ``latency`` and
+``aging_limit``, and a time-out at 20 minutes for ``edges`` (``abc pdr`` at
+frame 21). ``b2_free`` was run outside ``run_formal.py`` with longer
 time-outs (Section 9). Seconds are the solver's wall-clock time on a
 shared machine.
 
@@ -477,175 +588,210 @@ shared machine.
      - Depth
      - Seconds
      - Verdict
-   * - ``budget_tree_u0``
+   * - ``budget_prefix``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 3
+     - PASS
+   * - ``budget_trees``
      - smtbmc yices
      - unbounded (k = 1)
-     - 5
+     - 12
      - PASS
-   * - ``budget_tree_u1``
-     - smtbmc yices
+   * - ``budget_gather``
+     - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 6
+     - 8
      - PASS
-   * - ``budget_tree_u2``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 6
-     - PASS
-   * - ``budget_tree_u3``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 6
-     - PASS
-   * - ``budget_tree_u4``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 7
-     - PASS
-   * - ``budget_tree_u5``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 6
-     - PASS
-   * - ``budget_tree_l0``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 6
-     - PASS
-   * - ``budget_tree_l1``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 5
-     - PASS
-   * - ``budget_tree_l2``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 5
-     - PASS
-   * - ``budget_tree_l3``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 6
-     - PASS
-   * - ``budget_tree_l4``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 6
-     - PASS
-   * - ``budget_tree_l5``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 7
-     - PASS
-   * - ``budget_tree_step``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 6
-     - PASS
-   * - ``budget_sum_0``
+   * - ``budget_rooms``
      - smtbmc bitwuzla
      - unbounded (k = 1)
      - 11
      - PASS
-   * - ``budget_sum_1``
+   * - ``budget_check_0``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 11
+     - 12
      - PASS
-   * - ``budget_sum_2``
+   * - ``budget_check_1``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 9
+     - 15
      - PASS
-   * - ``budget_sum_3``
+   * - ``budget_check_2``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 10
+     - 15
      - PASS
-   * - ``budget_sum_4``
+   * - ``budget_check_3``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 10
+     - 13
      - PASS
-   * - ``budget_sum_5``
+   * - ``budget_check_4``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 10
+     - 20
      - PASS
-   * - ``budget_sum_urgent``
+   * - ``budget_check_5``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 6
+     - 19
      - PASS
-   * - ``budget_room_0``
+   * - ``budget_check_6``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 33
+     - 35
      - PASS
-   * - ``budget_room_1``
+   * - ``budget_check_7``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 28
+     - 35
      - PASS
-   * - ``budget_room_2``
+   * - ``budget_check_8``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 41
+     - PASS
+   * - ``budget_check_9``
      - smtbmc bitwuzla
      - unbounded (k = 1)
      - 43
      - PASS
-   * - ``budget_room_3``
+   * - ``budget_check_10``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 34
+     - 51
      - PASS
-   * - ``budget_room_4``
+   * - ``budget_check_11``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 42
+     - 49
      - PASS
-   * - ``budget_room_5``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 28
-     - PASS
-   * - ``budget_room_urgent``
+   * - ``budget_check_urgent``
      - smtbmc bitwuzla
      - unbounded (k = 1)
      - 11
      - PASS
-   * - ``budget_scan``
+   * - ``budget_first``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 61
+     - 28
+     - PASS
+   * - ``budget_head``
+     - smtbmc bitwuzla
+     - unbounded (k = 2)
+     - 16
+     - PASS
+   * - ``budget_masked_0``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 3
+     - PASS
+   * - ``budget_masked_1``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 4
+     - PASS
+   * - ``budget_masked_2``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 12
+     - PASS
+   * - ``budget_masked_3``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 33
+     - PASS
+   * - ``budget_masked_4``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 24
+     - PASS
+   * - ``budget_masked_5``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 26
+     - PASS
+   * - ``budget_masked_6``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 3
+     - PASS
+   * - ``budget_masked_7``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 5
+     - PASS
+   * - ``budget_masked_8``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 12
+     - PASS
+   * - ``budget_masked_9``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 26
+     - PASS
+   * - ``budget_masked_10``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 26
+     - PASS
+   * - ``budget_masked_11``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 17
+     - PASS
+   * - ``budget_scan_certain``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 62
+     - PASS
+   * - ``budget_scan_shared``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 88
+     - PASS
+   * - ``budget_scan_none``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 32
+     - PASS
+   * - ``budget_scan_urgent``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 9
      - PASS
    * - ``budget_order``
      - smtbmc yices
      - unbounded (k = 3)
-     - 52
+     - 18
      - PASS
    * - ``budget_engine``
      - smtbmc bitwuzla
      - unbounded (k = 2)
-     - 85
-     - UNDECIDED, known (UNKNOWN), last step checked base case passed, induction step failed
+     - 1201
+     - UNDECIDED, known (TIMEOUT), last step checked base case passed, induction step open
    * - ``budget``
      - smtbmc yices
      - unbounded (k = 2)
-     - 79
+     - 55
      - PASS
    * - ``edges``
      - abc pdr
      - unbounded
-     - 1201
-     - UNDECIDED, known (TIMEOUT)
+     - 0
+     - NOT RUN
    * - ``available``
      - smtbmc yices
      - unbounded (k = 3)
-     - 4
+     - 2
      - PASS
    * - ``requests_grant``
      - abc pdr
      - unbounded
-     - 104
+     - 58
      - PASS
    * - ``requests_open``
      - abc pdr
@@ -660,7 +806,7 @@ shared machine.
    * - ``step``
      - smtbmc yices
      - unbounded (k = 3)
-     - 141
+     - 263
      - PASS
    * - ``latency``
      - abc bmc3
@@ -670,7 +816,7 @@ shared machine.
    * - ``latency_case``
      - abc bmc3
      - 61
-     - 124
+     - 100
      - PASS
    * - ``aging_limit``
      - abc bmc3
@@ -690,12 +836,12 @@ shared machine.
    * - ``b2_first``
      - abc bmc3
      - 61
-     - 280
+     - 189
      - PASS
    * - ``b2_last``
      - abc bmc3
      - 61
-     - 269
+     - 187
      - PASS
    * - ``b2_aging``
      - abc bmc3
@@ -976,13 +1122,18 @@ of ``props`` on the window assertion. The copy was not kept.
 
 The following is not proved, or is proved only in part.
 
-* P1 does not hold for the design as it stands: the bypass case of
-  Section 6 breaks the lower window, and ``budget_engine`` fails in its
-  induction step at the lower window of the fit bits. Every other link
-  but P2 is proved: the sum trees, the scan order, the scan lemma on one
-  queue, the step match P6 and the step from the engine to the clock
+* P1 on ``step_o`` is not proved. The bypass case of Section 6 broke the
+  lower window before the fit bit took its lower term. On the design as it
+  stands, with the scan lemma of the position-order queue assumed,
+  ``budget_engine`` passes its base case at k = 2 and its induction step
+  was open at its time-out of 20 minutes (``smtbmc bitwuzla``). Every other link
+  but P2 is proved: the scan lemmas on one queue and their side conditions
+  in the engine, the step match P6 and the step from the engine to the clock
   enables (``budget``), all with free fallback and the progressive row.
   ``budget`` assumes P1 on ``step_o``, so it carries the same gap.
+* The position-order scan is not proved equivalent to the scan it
+  replaced (Section 4). The scan lemmas prove what the budget needs from it
+  with the extrema up to 1023, the range that ``budget_engine`` asserts.
 * P2 (``edges``) is undecided on the design as it stands, with its
   programmable sub-entry counts: ``abc pdr`` reached frame 21 in 20
   minutes. It was proved, unbounded, on the design before them.

@@ -3,34 +3,41 @@
 # ============================================================================
 
 [tasks]
-budget_tree_u0      queue     kind_one
-budget_tree_u1      queue     kind_one
-budget_tree_u2      queue     kind_one
-budget_tree_u3      queue     kind_one
-budget_tree_u4      queue     kind_one
-budget_tree_u5      queue     kind_one
-budget_tree_l0      queue     kind_one
-budget_tree_l1      queue     kind_one
-budget_tree_l2      queue     kind_one
-budget_tree_l3      queue     kind_one
-budget_tree_l4      queue     kind_one
-budget_tree_l5      queue     kind_one
-budget_tree_step    queue     kind_one
-budget_sum_0        queue     kind_bw
-budget_sum_1        queue     kind_bw
-budget_sum_2        queue     kind_bw
-budget_sum_3        queue     kind_bw
-budget_sum_4        queue     kind_bw
-budget_sum_5        queue     kind_bw
-budget_sum_urgent   queue     kind_bw
-budget_room_0       queue     kind_bw
-budget_room_1       queue     kind_bw
-budget_room_2       queue     kind_bw
-budget_room_3       queue     kind_bw
-budget_room_4       queue     kind_bw
-budget_room_5       queue     kind_bw
-budget_room_urgent  queue     kind_bw
-budget_scan         queue     kind_bw
+budget_prefix       queue     kind_bw
+budget_trees        queue     kind_one
+budget_gather       queue     kind_bw
+budget_rooms        queue     kind_bw
+budget_check_0      queue     kind_bw
+budget_check_1      queue     kind_bw
+budget_check_2      queue     kind_bw
+budget_check_3      queue     kind_bw
+budget_check_4      queue     kind_bw
+budget_check_5      queue     kind_bw
+budget_check_6      queue     kind_bw
+budget_check_7      queue     kind_bw
+budget_check_8      queue     kind_bw
+budget_check_9      queue     kind_bw
+budget_check_10     queue     kind_bw
+budget_check_11     queue     kind_bw
+budget_check_urgent queue     kind_bw
+budget_first        queue     kind_bw
+budget_head         queue     kind_bw2
+budget_masked_0     queue     kind_bw
+budget_masked_1     queue     kind_bw
+budget_masked_2     queue     kind_bw
+budget_masked_3     queue     kind_bw
+budget_masked_4     queue     kind_bw
+budget_masked_5     queue     kind_bw
+budget_masked_6     queue     kind_bw
+budget_masked_7     queue     kind_bw
+budget_masked_8     queue     kind_bw
+budget_masked_9     queue     kind_bw
+budget_masked_10    queue     kind_bw
+budget_masked_11    queue     kind_bw
+budget_scan_certain queue     kind_bw
+budget_scan_shared  queue     kind_bw
+budget_scan_none    queue     kind_bw
+budget_scan_urgent  queue     kind_bw
 budget_order        engine    kind_short
 budget_engine       engine    kind_bw2
 budget              budget    kind_two
@@ -83,35 +90,42 @@ long: abc bmc3
 cover: smtbmc yices
 
 [script]
-budget_tree_u0:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=0
-budget_tree_u1:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=1
-budget_tree_u2:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=2
-budget_tree_u3:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=3
-budget_tree_u4:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=4
-budget_tree_u5:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=5
-budget_tree_l0:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=6
-budget_tree_l1:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=7
-budget_tree_l2:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=8
-budget_tree_l3:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=9
-budget_tree_l4:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=10
-budget_tree_l5:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=11
-budget_tree_step:   read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=12
+budget_prefix:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=0
+budget_trees:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=1
+budget_gather:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=2
+budget_rooms:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=3
+budget_check_0:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=4 -G SLOT=0
+budget_check_1:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=4 -G SLOT=1
+budget_check_2:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=4 -G SLOT=2
+budget_check_3:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=4 -G SLOT=3
+budget_check_4:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=4 -G SLOT=4
+budget_check_5:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=4 -G SLOT=5
+budget_check_6:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=4 -G SLOT=6
+budget_check_7:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=4 -G SLOT=7
+budget_check_8:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=4 -G SLOT=8
+budget_check_9:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=4 -G SLOT=9
+budget_check_10:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=4 -G SLOT=10
+budget_check_11:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=4 -G SLOT=11
+budget_check_urgent: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=5
+budget_first:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=6
+budget_head:        read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=7
+budget_masked_0:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=8 -G SLOT=0
+budget_masked_1:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=8 -G SLOT=1
+budget_masked_2:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=8 -G SLOT=2
+budget_masked_3:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=8 -G SLOT=3
+budget_masked_4:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=8 -G SLOT=4
+budget_masked_5:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=8 -G SLOT=5
+budget_masked_6:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=8 -G SLOT=6
+budget_masked_7:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=8 -G SLOT=7
+budget_masked_8:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=8 -G SLOT=8
+budget_masked_9:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=8 -G SLOT=9
+budget_masked_10:   read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=8 -G SLOT=10
+budget_masked_11:   read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=8 -G SLOT=11
+budget_scan_certain: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=9 -G CASE=0
+budget_scan_shared: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=9 -G CASE=1
+budget_scan_none:   read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=9 -G CASE=2
+budget_scan_urgent: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=9 -G CASE=3
 budget_order:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=3
-budget_sum_0:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=13 -G SIDE=2
-budget_sum_1:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=14 -G SIDE=2
-budget_sum_2:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=15 -G SIDE=2
-budget_sum_3:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=16 -G SIDE=2
-budget_sum_4:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=17 -G SIDE=2
-budget_sum_5:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=18 -G SIDE=2
-budget_sum_urgent:  read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=19 -G SIDE=2
-budget_room_0:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=20 -G SIDE=2
-budget_room_1:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=21 -G SIDE=2
-budget_room_2:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=22 -G SIDE=2
-budget_room_3:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=23 -G SIDE=2
-budget_room_4:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=24 -G SIDE=2
-budget_room_5:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=25 -G SIDE=2
-budget_room_urgent: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=26 -G SIDE=2
-budget_scan:        read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=27 -G SIDE=2
 budget_engine:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=0
 budget:             read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=1 -G ASSUME_EDGES=1 -G ASSUME_STEP=1 -G ASSUME_ENGINE=1
 edges:              read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=2
@@ -141,7 +155,11 @@ step:               prep -top bdt_formal_harness
 p5:                 prep -top bdt_formal_harness
 hcov:               prep -top bdt_formal_harness
 budget_engine:      flatten
-budget_engine:      cutpoint -noscopeinfo w:*u_queue.over w:*u_queue.urgent_pass
+budget_engine:      cutpoint -noscopeinfo w:*u_queue.slot_over w:*u_queue.urgent_pass
+budget_first:       flatten
+budget_first:       cutpoint -noscopeinfo w:*u_queue.slot_over
+budget_head:        flatten
+budget_head:        cutpoint -noscopeinfo w:*u_queue.slot_over
 
 [files]
 ../../rtl

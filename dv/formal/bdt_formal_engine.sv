@@ -159,15 +159,15 @@ module bdt_formal_engine
   // The budget proof is split in groups, each proved by its own tasks and
   // assumed by the others. DOMAIN selects one domain to assert; its default
   // asserts every domain.
-  //   trees    every carry-save pair of a queue equals the plain sum of its
-  //            operands (bdt_formal_queue)
-  //   LEMMA 3  scan order: the accepted entries are exactly the pending
-  //            entries ahead of the last one accepted
-  //   scan     what a queue accepts fits the room of the set in use, by
-  //            case, on one queue with free inputs and registers
-  //            (bdt_formal_queue, assuming trees and order)
+  //   queue    the scan lemmas of one queue with free inputs and registers
+  //            (bdt_formal_queue): what a queue accepts fits the room of the
+  //            set in use while its order copy is a permutation, its heads
+  //            are positions and at most one entry is urgent
+  //   LEMMA 3  side conditions of the queue lemmas: at most one urgent entry
+  //            per domain while it scans, and every order copy is a
+  //            permutation
   //   LEMMA 0  budgets: every suffix of the step history stays within the
-  //            budgets (assumes the step tree, order and scan lemma)
+  //            budgets (assumes the step tree, LEMMA 3 and the scan lemma)
   localparam int unsigned LemmaBudget = 0;
   localparam int unsigned LemmaOrder  = 3;
 
@@ -203,13 +203,9 @@ module bdt_formal_engine
     logic        [NumEntries-1:0]     urgent_entry;
     logic                             urgent;
     logic                             scan_enable;
-    logic        [NumEntries-1:0][NumEntries-1:0] ahead_of;
-    logic        [NumEntries-1:0]     over;
-    sum_t        [NumEntries-1:0][1:0] upper_pair;
-    sum_t        [NumEntries-1:0][1:0] lower_pair;
+    entry_id_t   [NumEntries-1:0]     order_q;
+    entry_id_t   [1:0]                head_q;
     sum_t        [1:0]                step_pair;
-    sum_t        [NumEntries-1:0]     upper_step;
-    sum_t        [NumEntries-1:0]     lower_step;
     sum_t        [NumEntries-1:0]     weight;
     sum_t        [Older-1:0]          engine_history;
     sum_t        [Older-1:0]          engine_max;
@@ -234,10 +230,8 @@ module bdt_formal_engine
     assign urgent_entry   = u_admission.gen_domain[d].u_queue.urgent_entry;
     assign urgent         = u_admission.gen_domain[d].u_queue.urgent;
     assign scan_enable    = u_admission.gen_domain[d].u_queue.scan_enable;
-    assign ahead_of       = u_admission.gen_domain[d].u_queue.ahead_of;
-    assign over           = u_admission.gen_domain[d].u_queue.over;
-    assign upper_pair     = u_admission.gen_domain[d].u_queue.upper_pair;
-    assign lower_pair     = u_admission.gen_domain[d].u_queue.lower_pair;
+    assign order_q        = u_admission.gen_domain[d].u_queue.order_q;
+    assign head_q         = u_admission.gen_domain[d].u_queue.head_q;
     assign step_pair      = u_admission.gen_domain[d].u_queue.step_pair;
     assign engine_history = u_admission.gen_domain[d].u_window.history_q;
     assign engine_max     = u_admission.gen_domain[d].u_window.max_q;
@@ -249,8 +243,6 @@ module bdt_formal_engine
     assign frozen_q       = u_admission.frozen_q[d];
 
     for (genvar e = 0; e < NumEntries; e++) begin : g_entry
-      assign upper_step[e] = sum_t'(u_admission.gen_domain[d].u_queue.upper_step[e]);
-      assign lower_step[e] = sum_t'(u_admission.gen_domain[d].u_queue.lower_step[e]);
       assign weight[e]     = sum_t'(domain_cfg[d].entry[e].weight);
     end
 
@@ -258,10 +250,8 @@ module bdt_formal_engine
     // Plain sums
     // ------------------------------------------------------------------------
 
-    // Prefix sums of the scan, the exact step, and the bounds of what the
-    // domain accepts this cycle (shared entries may or may not be granted)
-    sum_t [NumEntries-1:0] upper_prefix;
-    sum_t [NumEntries-1:0] lower_prefix;
+    // The exact step, and the bounds of what the domain accepts this cycle
+    // (shared entries may or may not be granted)
     sum_t                  step_plain;
     sum_t                  upper_accepted;
     sum_t                  lower_accepted;
@@ -269,14 +259,6 @@ module bdt_formal_engine
     always_comb begin
       sum_t upper_part;
       sum_t lower_part;
-      for (int unsigned i = 0; i < NumEntries; i++) begin
-        upper_prefix[i] = '0;
-        lower_prefix[i] = '0;
-        for (int unsigned j = 0; j < NumEntries; j++) begin
-          upper_prefix[i] = upper_prefix[i] + (ahead_of[i][j] ? upper_step[j] : '0);
-          lower_prefix[i] = lower_prefix[i] + (ahead_of[i][j] ? lower_step[j] : '0);
-        end
-      end
       step_plain     = '0;
       upper_accepted = '0;
       lower_accepted = '0;
@@ -389,29 +371,28 @@ module bdt_formal_engine
                    && min_suffix <= sum_t'(0) && min_suffix >= -sum_t'(1023)
                    && step[d] <= sum_t'(255) && step[d] >= -sum_t'(255);
 
-    logic [NumEntries-1:0] last;
-    logic [NumEntries-1:0] trees_ok;
-    logic [NumEntries-1:0] order_ok;
-    logic                  step_tree_ok;
-    logic                  fits;
-    logic [NumEntries:0]   scan_case;
-    logic [NumEntries:0]   scan_ok;
+    // Side conditions of the queue lemmas
+    logic urgent_one;
+    logic order_ok;
+    logic heads_ok;
 
     always_comb begin
-      for (int unsigned i = 0; i < NumEntries; i++) begin
-        trees_ok[i] = upper_pair[i][0] + upper_pair[i][1] == upper_prefix[i]
-                   && lower_pair[i][0] + lower_pair[i][1] == lower_prefix[i];
-        last[i] = accept_scan[i];
-        for (int unsigned j = 0; j < NumEntries; j++) begin
-          if (accept_scan[j] && !ahead_of[i][j]) last[i] = 1'b0;
-        end
-        order_ok[i] = 1'b1;
-        for (int unsigned j = 0; j < NumEntries; j++) begin
-          if (!urgent && last[i] && accept_scan[j] != (pending[j] && ahead_of[i][j])) begin
-            order_ok[i] = 1'b0;
-          end
+      urgent_one = (urgent_entry & (urgent_entry - 1'b1)) == '0;
+      order_ok   = 1'b1;
+      for (int unsigned p = 0; p < NumEntries; p++) begin
+        if (order_q[p] >= entry_id_t'(NumEntries)) order_ok = 1'b0;
+        for (int unsigned q = p + 1; q < NumEntries; q++) begin
+          if (order_q[p] == order_q[q]) order_ok = 1'b0;
         end
       end
+      heads_ok = head_q[0] < entry_id_t'(NumEntries) && head_q[1] < entry_id_t'(NumEntries);
+    end
+
+    logic step_tree_ok;
+    logic fits;
+    logic scan_ok;
+
+    always_comb begin
       step_tree_ok = step_pair[0] + step_pair[1] == step_plain;
       fits = upper_accepted <= sum_t'(budget.up)
                  && upper_accepted <= sum_t'(budget.window_up)
@@ -419,11 +400,8 @@ module bdt_formal_engine
                  && lower_accepted >= -sum_t'(budget.down)
                  && lower_accepted >= -sum_t'(budget.window_down)
                  && lower_accepted + step[d] + min_suffix >= -sum_t'(budget.window_down);
-      for (int unsigned c = 0; c <= NumEntries; c++) begin
-        scan_case[c] = in_range && bypass == '0 && accept_scan != '0
-                    && ((c < NumEntries) ? !urgent && last[c] : urgent);
-        scan_ok[c]   = !scan_case[c] || fits;
-      end
+      scan_ok = !in_range || bypass != '0 || accept_scan == '0 || !urgent_one || !heads_ok
+             || !order_ok || fits;
     end
 
     // ------------------------------------------------------------------------
@@ -432,30 +410,22 @@ module bdt_formal_engine
 
     always @(posedge clk_i) begin
       if (rst_n) begin
-        // Sum trees; the budget group needs only the step tree, because it
-        // takes the scan sums from the queue lemmas
-        if (LEMMA != LemmaBudget) begin
-          for (int unsigned i = 0; i < NumEntries; i++) begin
-            assume (trees_ok[i]);
-          end
-        end
         assume (step_tree_ok);
 
-        // Scan order
+        // Heads stay positions (budget_head, on any queue)
+        assume (heads_ok);
+
+        // Side conditions of the queue lemmas
         if (LEMMA == LemmaOrder) begin
-          assert (!scan_enable || (urgent_entry & (urgent_entry - 1'b1)) == '0);
-          assert (urgent || accept_scan == '0 || last != '0);
-          for (int unsigned i = 0; i < NumEntries; i++) assert (order_ok[i]);
+          assert (!scan_enable || urgent_one);
+          assert (order_ok);
         end else begin
-          assume (!scan_enable || (urgent_entry & (urgent_entry - 1'b1)) == '0);
-          assume (urgent || accept_scan == '0 || last != '0);
-          for (int unsigned i = 0; i < NumEntries; i++) assume (order_ok[i]);
+          assume (!scan_enable || urgent_one);
+          assume (order_ok);
         end
 
-        // Scan lemma of each queue
-        if (LEMMA == LemmaBudget) begin
-          for (int unsigned c = 0; c <= NumEntries; c++) assume (scan_ok[c]);
-        end
+        // Scan lemma of each queue (budget_scan)
+        if (LEMMA == LemmaBudget) assume (scan_ok);
 
         // Budgets, with the history, the bypass and the grant bound
         if (LEMMA == LemmaBudget && (d == DOMAIN || DOMAIN == NumDomains)) begin

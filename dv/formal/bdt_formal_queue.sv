@@ -1,12 +1,13 @@
 // ============================================================================
-// bdt_formal_queue.sv : sum trees of one domain queue on free inputs
+// bdt_formal_queue.sv : scan lemmas of one domain queue on free inputs
 // ============================================================================
 
 module bdt_formal_queue
   import bdt_pkg::*;
 #(
   parameter int unsigned CHECK = 0,
-  parameter int unsigned SIDE  = 0
+  parameter int unsigned SLOT  = 0,
+  parameter int unsigned CASE  = 4
 ) (
   input  logic                           clk_i,
   input  logic                           rst_ni,
@@ -26,13 +27,21 @@ module bdt_formal_queue
 );
 
   localparam int unsigned NumEntries = FormalEntries;
+  localparam int unsigned ScanSlots  = 2 * NumEntries;
+  localparam int unsigned ScanWidth  = WeightWidth + EntryIdWidth + 1;
+  localparam int unsigned ShareWidth = WeightWidth + EntryIdWidth;
+
+  typedef logic signed [ScanWidth-1:0] scan_sum_t;
+  typedef logic [ShareWidth-1:0] share_sum_t;
+  typedef logic [NumEntries-1:0] entry_mask_t;
+  typedef logic [$clog2(ScanSlots+1)-1:0] scan_index_t;
 
   // ==========================================================================
   // Queue
   // ==========================================================================
 
-  // Every input and every register is free, so the sums proved equal here
-  // are equal in each queue of the engine, whatever drives it.
+  // Every input and every register is free, so a lemma proved here holds in
+  // each queue of the engine, whatever drives it.
   bdt_adm_queue #(
     .NUM_ENTRIES (NumEntries)
   ) u_queue (
@@ -61,98 +70,221 @@ module bdt_formal_queue
   );
 
   // ==========================================================================
-  // Plain sums of the same operands
+  // Queue views
   // ==========================================================================
 
-  logic [NumEntries-1:0][NumEntries-1:0] ahead_of;
-  sum_t [NumEntries-1:0]                 upper_step;
-  sum_t [NumEntries-1:0]                 lower_step;
-  sum_t [NumEntries-1:0]                 weight;
-  dir_e [NumEntries-1:0]                 accept_dir_q;
-  sum_t [NumEntries-1:0][1:0]            upper_pair;
-  sum_t [NumEntries-1:0][1:0]            lower_pair;
-  sum_t [1:0]                            step_pair;
+  entry_id_t   [NumEntries-1:0]                 order_q;
+  entry_id_t   [1:0]                            head_q;
+  entry_id_t   [1:0]                            head_d;
+  entry_mask_t                                  shared_q;
+  entry_mask_t                                  pending;
+  entry_mask_t                                  urgent_entry;
+  entry_mask_t                                  accept_scan;
+  entry_mask_t                                  accept_d;
+  dir_e        [NumEntries-1:0]                 accept_dir_d;
+  dir_e        [NumEntries-1:0]                 accept_dir_q;
+  logic                                         urgent;
+  logic                                         scan_enable;
+  logic                                         urgent_pass;
+  budget_set_t                                  budget;
+  entry_mask_t [1:0][NumEntries-1:0]            slot_select;
+  logic        [ScanSlots-1:0]                  slot_over;
+  logic        [ScanSlots-1:0]                  slot_pending;
+  scan_sum_t   [NumEntries-1:0]                 certain_slot_value;
+  share_sum_t  [NumEntries-1:0]                 shared_slot_up;
+  share_sum_t  [NumEntries-1:0]                 shared_slot_down;
+  scan_sum_t   [NumEntries-1:0]                 certain_sum;
+  share_sum_t  [NumEntries-1:0]                 shared_up_sum;
+  share_sum_t  [NumEntries-1:0]                 shared_down_sum;
+  scan_sum_t   [NumEntries-1:0]                 certain_value;
+  sum_t        [1:0]                            certain_total;
+  sum_t        [1:0]                            step_pair;
+  sum_t        [5:0]                            room;
+  sum_t                                         upper_cycle;
+  sum_t                                         lower_cycle;
+  sum_t                                         upper_room;
+  sum_t                                         lower_room;
+  sum_t                                         shared_upper_room;
+  sum_t                                         shared_lower_room;
+  scan_sum_t                                    urgent_upper;
+  scan_sum_t                                    urgent_lower;
 
-  assign ahead_of     = u_queue.ahead_of;
-  assign accept_dir_q = u_queue.accept_dir_q;
-  assign upper_pair   = u_queue.upper_pair;
-  assign lower_pair   = u_queue.lower_pair;
-  assign step_pair    = u_queue.step_pair;
+  assign order_q            = u_queue.order_q;
+  assign head_q             = u_queue.head_q;
+  assign head_d             = u_queue.head_d;
+  assign shared_q           = u_queue.shared_q;
+  assign pending            = u_queue.pending;
+  assign urgent_entry       = u_queue.urgent_entry;
+  assign accept_scan        = u_queue.accept_scan;
+  assign accept_d           = u_queue.accept_d;
+  assign accept_dir_d       = u_queue.accept_dir_d;
+  assign accept_dir_q       = u_queue.accept_dir_q;
+  assign urgent             = u_queue.urgent;
+  assign scan_enable        = u_queue.scan_enable;
+  assign urgent_pass        = u_queue.urgent_pass;
+  assign budget             = u_queue.budget;
+  assign slot_select        = u_queue.slot_select;
+  assign slot_over          = u_queue.slot_over;
+  assign slot_pending       = u_queue.slot_pending;
+  assign certain_slot_value = u_queue.certain_slot_value;
+  assign shared_slot_up     = u_queue.shared_slot_up;
+  assign shared_slot_down   = u_queue.shared_slot_down;
+  assign certain_sum        = u_queue.certain_sum;
+  assign shared_up_sum      = u_queue.shared_up_sum;
+  assign shared_down_sum    = u_queue.shared_down_sum;
+  assign certain_value      = u_queue.certain_value;
+  assign certain_total      = u_queue.certain_total;
+  assign step_pair          = u_queue.step_pair;
+  assign room               = u_queue.room;
+  assign upper_cycle        = u_queue.upper_cycle;
+  assign lower_cycle        = u_queue.lower_cycle;
+  assign upper_room         = u_queue.upper_room;
+  assign lower_room         = u_queue.lower_room;
+  assign shared_upper_room  = u_queue.shared_upper_room;
+  assign shared_lower_room  = u_queue.shared_lower_room;
+  assign urgent_upper       = u_queue.urgent_upper;
+  assign urgent_lower       = u_queue.urgent_lower;
 
-  for (genvar e = 0; e < NumEntries; e++) begin : g_entry
-    assign upper_step[e] = sum_t'(u_queue.upper_step[e]);
-    assign lower_step[e] = sum_t'(u_queue.lower_step[e]);
-    assign weight[e]     = sum_t'(cfg_i.entry[e].weight);
+  // ==========================================================================
+  // Side conditions
+  // ==========================================================================
+
+  // The order copy is a permutation and the heads are positions: the commit
+  // rules and the head lemma give both in the engine.
+  logic order_ok;
+  logic heads_ok;
+
+  always_comb begin
+    order_ok = 1'b1;
+    for (int unsigned p = 0; p < NumEntries; p++) begin
+      if (order_q[p] >= entry_id_t'(NumEntries)) order_ok = 1'b0;
+      for (int unsigned q = p + 1; q < NumEntries; q++) begin
+        if (order_q[p] == order_q[q]) order_ok = 1'b0;
+      end
+    end
+    heads_ok = head_q[0] < entry_id_t'(NumEntries) && head_q[1] < entry_id_t'(NumEntries);
   end
 
-  sum_t [NumEntries-1:0] upper_prefix;
-  sum_t [NumEntries-1:0] lower_prefix;
+  // ==========================================================================
+  // Scan order of the rules
+  // ==========================================================================
+
+  // Scan slot x is position head + x of the certain group below NumEntries
+  // and position head + x - NumEntries of the shared group above.
+  entry_id_t   [NumEntries-1:0]      position;
+  entry_id_t   [1:0][NumEntries-1:0] slot_of;
+  entry_id_t   [1:0][NumEntries-1:0] entry_at;
+  scan_index_t [NumEntries-1:0]      visit;
+
+  always_comb begin
+    int unsigned offset;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      position[e] = '0;
+      for (int unsigned p = 0; p < NumEntries; p++) begin
+        if (order_q[p] == entry_id_t'(e)) position[e] = entry_id_t'(p);
+      end
+    end
+    for (int unsigned g = 0; g < 2; g++) begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        offset        = (int'(position[e]) + NumEntries - int'(head_q[g])) % NumEntries;
+        slot_of[g][e] = entry_id_t'(offset);
+      end
+      for (int unsigned s = 0; s < NumEntries; s++) begin
+        offset         = (int'(head_q[g]) + s) % NumEntries;
+        entry_at[g][s] = order_q[offset];
+      end
+    end
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      visit[e] = shared_q[e] ? scan_index_t'(NumEntries + slot_of[1][e])
+                             : scan_index_t'(slot_of[0][e]);
+    end
+  end
+
+  // ==========================================================================
+  // Contributions of the rules
+  // ==========================================================================
+
+  // A certain entry moves both bounds by its signed weight, a shared entry
+  // one bound by its weight.
+  sum_t [NumEntries-1:0] weight;
+  sum_t [NumEntries-1:0] certain_step;
+  sum_t [NumEntries-1:0] shared_up_step;
+  sum_t [NumEntries-1:0] shared_down_step;
+  sum_t [NumEntries-1:0] upper_step;
+  sum_t [NumEntries-1:0] lower_step;
+  sum_t [NumEntries-1:0] certain_visit;
+  sum_t [NumEntries-1:0] shared_up_visit;
+  sum_t [NumEntries-1:0] shared_down_visit;
+
+  always_comb begin
+    logic on;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      on                  = req_i[e].dir == DirOn;
+      weight[e]           = sum_t'(cfg_i.entry[e].weight);
+      certain_step[e]     = !pending[e] || shared_q[e] ? '0 : on ? weight[e] : -weight[e];
+      shared_up_step[e]   = pending[e] && shared_q[e] && on ? weight[e] : '0;
+      shared_down_step[e] = pending[e] && shared_q[e] && !on ? weight[e] : '0;
+      upper_step[e]       = certain_step[e] + shared_up_step[e];
+      lower_step[e]       = certain_step[e] - shared_down_step[e];
+    end
+    for (int unsigned s = 0; s < NumEntries; s++) begin
+      certain_visit[s]     = certain_step[entry_at[0][s]];
+      shared_up_visit[s]   = shared_up_step[entry_at[1][s]];
+      shared_down_visit[s] = shared_down_step[entry_at[1][s]];
+    end
+  end
+
+  // Sums of each group up to a slot in scan order (running) and over the
+  // entries visited up to the slot in entry order (masked)
+  sum_t [NumEntries-1:0] certain_running;
+  sum_t [NumEntries-1:0] shared_up_running;
+  sum_t [NumEntries-1:0] shared_down_running;
+  sum_t [NumEntries-1:0] certain_masked;
+  sum_t [NumEntries-1:0] shared_up_masked;
+  sum_t [NumEntries-1:0] shared_down_masked;
+  sum_t                  total_plain;
   sum_t                  step_plain;
 
   always_comb begin
-    for (int unsigned i = 0; i < NumEntries; i++) begin
-      upper_prefix[i] = '0;
-      lower_prefix[i] = '0;
-      for (int unsigned j = 0; j < NumEntries; j++) begin
-        upper_prefix[i] = upper_prefix[i] + (ahead_of[i][j] ? upper_step[j] : '0);
-        lower_prefix[i] = lower_prefix[i] + (ahead_of[i][j] ? lower_step[j] : '0);
+    for (int unsigned s = 0; s < NumEntries; s++) begin
+      certain_running[s]     = ((s == 0) ? sum_t'(0) : certain_running[s-1]) + certain_visit[s];
+      shared_up_running[s]   = ((s == 0) ? sum_t'(0) : shared_up_running[s-1])
+                             + shared_up_visit[s];
+      shared_down_running[s] = ((s == 0) ? sum_t'(0) : shared_down_running[s-1])
+                             + shared_down_visit[s];
+      certain_masked[s]      = '0;
+      shared_up_masked[s]    = '0;
+      shared_down_masked[s]  = '0;
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        certain_masked[s]     = certain_masked[s]
+                              + ((slot_of[0][e] <= entry_id_t'(s)) ? certain_step[e] : '0);
+        shared_up_masked[s]   = shared_up_masked[s]
+                              + ((slot_of[1][e] <= entry_id_t'(s)) ? shared_up_step[e] : '0);
+        shared_down_masked[s] = shared_down_masked[s]
+                              + ((slot_of[1][e] <= entry_id_t'(s)) ? shared_down_step[e] : '0);
       end
     end
-    step_plain = '0;
+    total_plain = '0;
+    step_plain  = '0;
     for (int unsigned e = 0; e < NumEntries; e++) begin
-      step_plain = step_plain + (!granted_i[e]              ? '0
-                               : accept_dir_q[e] == DirOn ? weight[e]
-                               :                            -weight[e]);
+      total_plain = total_plain + certain_step[e];
+      step_plain  = step_plain + (!granted_i[e]              ? '0
+                                : accept_dir_q[e] == DirOn ? weight[e]
+                                :                            -weight[e]);
     end
   end
 
-  // ==========================================================================
-  // Scan lemma
-  // ==========================================================================
-
-  // What the queue accepts in a cycle, bounded from both sides. A shared
-  // entry may not be granted, so its step counts only on the side it moves.
-  logic [NumEntries-1:0] accept_d;
-  logic [NumEntries-1:0] accept_scan;
-  dir_e [NumEntries-1:0] accept_dir_d;
-  logic [NumEntries-1:0] shared_q;
-  logic [NumEntries-1:0] pending;
-  logic [NumEntries-1:0] urgent_entry;
-  logic                  urgent;
-  logic                  scan_enable;
-  budget_set_t           budget;
-  sum_t                  step;
-
-  assign accept_d     = u_queue.accept_d;
-  assign accept_scan  = u_queue.accept_scan;
-  assign accept_dir_d = u_queue.accept_dir_d;
-  assign shared_q     = u_queue.shared_q;
-  assign pending      = u_queue.pending;
-  assign urgent_entry = u_queue.urgent_entry;
-  assign urgent       = u_queue.urgent;
-  assign scan_enable  = u_queue.scan_enable;
-  assign budget       = u_queue.budget;
-  assign step         = u_queue.step_o;
-
-  sum_t upper_accepted;
-  sum_t lower_accepted;
+  // U and L of each scan slot. Every certain entry is visited before the
+  // shared group, so a shared slot starts from the certain total.
+  sum_t [ScanSlots-1:0] upper_running;
+  sum_t [ScanSlots-1:0] lower_running;
 
   always_comb begin
-    sum_t upper_part;
-    sum_t lower_part;
-    upper_accepted = '0;
-    lower_accepted = '0;
-    for (int unsigned e = 0; e < NumEntries; e++) begin
-      upper_part = !accept_d[e]             ? '0
-                 : accept_dir_d[e] == DirOn ? weight[e]
-                 : shared_q[e]              ? '0
-                 :                            -weight[e];
-      lower_part = !accept_d[e]              ? '0
-                 : accept_dir_d[e] == DirOff ? -weight[e]
-                 : shared_q[e]               ? '0
-                 :                             weight[e];
-      upper_accepted = upper_accepted + upper_part;
-      lower_accepted = lower_accepted + lower_part;
+    for (int unsigned s = 0; s < NumEntries; s++) begin
+      upper_running[s]            = certain_running[s];
+      lower_running[s]            = certain_running[s];
+      upper_running[NumEntries+s] = total_plain + shared_up_running[s];
+      lower_running[NumEntries+s] = total_plain - shared_down_running[s];
     end
   end
 
@@ -161,135 +293,306 @@ module bdt_formal_queue
 
   assign in_range = max_suffix_i >= sum_t'(0) && max_suffix_i <= sum_t'(1023)
                  && min_suffix_i <= sum_t'(0) && min_suffix_i >= -sum_t'(1023)
-                 && step <= sum_t'(255) && step >= -sum_t'(255);
+                 && step_plain <= sum_t'(255) && step_plain >= -sum_t'(255);
 
-  // Scan order as budget_order proves it
-  logic [NumEntries-1:0] last;
-  logic [NumEntries-1:0] order_ok;
-  logic                  order_holds;
+  // ==========================================================================
+  // Checks of the rules
+  // ==========================================================================
+
+  // SU and SL take the exact step h and the extrema of the older history.
+  sum_t upper_suffix;
+  sum_t lower_suffix;
+
+  assign upper_suffix = (step_plain + max_suffix_i > sum_t'(0)) ? step_plain + max_suffix_i : '0;
+  assign lower_suffix = (step_plain + min_suffix_i < sum_t'(0)) ? step_plain + min_suffix_i : '0;
+
+  function automatic logic fits(input sum_t upper, input sum_t lower);
+    return upper <= sum_t'(budget.up) && lower >= -sum_t'(budget.down)
+        && upper + upper_suffix <= sum_t'(budget.window_up)
+        && lower + lower_suffix >= -sum_t'(budget.window_down);
+  endfunction
+
+  // Acceptance and heads as the rules state them, from the queue's slot
+  // checks
+  logic        [NumEntries-1:0] failing;
+  entry_mask_t                  accept_rule;
+  entry_id_t   [1:0]            head_rule;
 
   always_comb begin
-    for (int unsigned i = 0; i < NumEntries; i++) begin
-      last[i] = accept_scan[i];
-      for (int unsigned j = 0; j < NumEntries; j++) begin
-        if (accept_scan[j] && !ahead_of[i][j]) last[i] = 1'b0;
+    logic            found;
+    logic            stop_shared;
+    entry_id_t       stop_at;
+    scan_index_t     first_visit;
+    logic      [1:0] any_accepted;
+    entry_id_t [1:0] after_last;
+    scan_index_t     last_visit;
+    for (int unsigned e = 0; e < NumEntries; e++) failing[e] = pending[e] && slot_over[visit[e]];
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      accept_rule[e] = pending[e] && !failing[e];
+      for (int unsigned f = 0; f < NumEntries; f++) begin
+        if (failing[f] && visit[f] < visit[e]) accept_rule[e] = 1'b0;
       end
-      order_ok[i] = 1'b1;
-      for (int unsigned j = 0; j < NumEntries; j++) begin
-        if (!urgent && last[i] && accept_scan[j] != (pending[j] && ahead_of[i][j])) begin
-          order_ok[i] = 1'b0;
+    end
+
+    // Stop entry: the first failing entry of the scan
+    found       = 1'b0;
+    stop_shared = 1'b0;
+    stop_at     = '0;
+    first_visit = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (failing[e] && (!found || visit[e] < first_visit)) begin
+        found       = 1'b1;
+        stop_shared = shared_q[e];
+        stop_at     = position[e];
+        first_visit = visit[e];
+      end
+    end
+
+    // Position after the last accepted entry of each group
+    any_accepted = '0;
+    after_last   = '0;
+    for (int unsigned g = 0; g < 2; g++) begin
+      last_visit = '0;
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (shared_q[e] == (g == 1) && accept_rule[e]
+            && (!any_accepted[g] || visit[e] > last_visit)) begin
+          any_accepted[g] = 1'b1;
+          after_last[g]   = entry_id_t'((int'(position[e]) + 1) % NumEntries);
+          last_visit      = visit[e];
         end
       end
+      head_rule[g] = !scan_enable || urgent        ? head_q[g]
+                   : found && stop_shared == (g == 1) ? stop_at
+                   : any_accepted[g]               ? after_last[g]
+                   :                                 head_q[g];
     end
-    order_holds = (order_ok == '1) && (urgent || accept_scan == '0 || last != '0)
-               && (!scan_enable || (urgent_entry & (urgent_entry - 1'b1)) == '0);
   end
 
-  // Entry checked alone when urgent
-  sum_t upper_urgent;
-  sum_t lower_urgent;
+  // ==========================================================================
+  // Scan lemma
+  // ==========================================================================
 
-  assign upper_urgent = sum_t'(u_queue.urgent_upper);
-  assign lower_urgent = sum_t'(u_queue.urgent_lower);
-
-  // Fit of a sum against the set in use, on each side
-  function automatic logic upper_fit(input sum_t sum);
-    return sum <= sum_t'(budget.up) && sum <= sum_t'(budget.window_up)
-        && sum + step + max_suffix_i <= sum_t'(budget.window_up);
-  endfunction
-
-  function automatic logic lower_fit(input sum_t sum);
-    return sum >= -sum_t'(budget.down) && sum >= -sum_t'(budget.window_down)
-        && sum + step + min_suffix_i >= -sum_t'(budget.window_down);
-  endfunction
-
-  logic                upper_fits;
-  logic                lower_fits;
-  logic [NumEntries:0] scan_case;
-  logic [NumEntries:0] upper_same;
-  logic [NumEntries:0] lower_same;
-  logic [NumEntries:0] upper_room_ok;
-  logic [NumEntries:0] lower_room_ok;
-  logic [NumEntries:0] room_case;
+  // What the queue accepts, bounded from both sides, with the certain and
+  // shared parts summed apart. A shared entry may not be granted, so its
+  // step counts only on the side it moves.
+  sum_t certain_accepted;
+  sum_t shared_up_accepted;
+  sum_t shared_down_accepted;
+  sum_t upper_accepted;
+  sum_t lower_accepted;
 
   always_comb begin
-    upper_fits = upper_fit(upper_accepted);
-    lower_fits = lower_fit(lower_accepted);
-    for (int unsigned c = 0; c <= NumEntries; c++) begin
-      scan_case[c] = in_range && bypass_i == '0 && accept_scan != '0
-                  && ((c < NumEntries) ? !urgent && last[c] : urgent);
+    logic on;
+    certain_accepted     = '0;
+    shared_up_accepted   = '0;
+    shared_down_accepted = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      on                   = accept_dir_d[e] == DirOn;
+      certain_accepted     = certain_accepted
+                           + (!accept_d[e] || shared_q[e] ? '0 : on ? weight[e] : -weight[e]);
+      shared_up_accepted   = shared_up_accepted + (accept_d[e] && shared_q[e] && on ? weight[e] : '0);
+      shared_down_accepted = shared_down_accepted
+                           + (accept_d[e] && shared_q[e] && !on ? weight[e] : '0);
     end
-    for (int unsigned i = 0; i < NumEntries; i++) begin
-      upper_same[i]    = upper_accepted == upper_prefix[i];
-      lower_same[i]    = lower_accepted == lower_prefix[i];
-      room_case[i]     = in_range && pending[i] && !u_queue.over[i];
-      upper_room_ok[i] = upper_fit(upper_prefix[i]);
-      lower_room_ok[i] = lower_fit(lower_prefix[i]);
+    upper_accepted = certain_accepted + shared_up_accepted;
+    lower_accepted = certain_accepted - shared_down_accepted;
+  end
+
+  // Cases of the scan lemma: the first failing entry is certain, shared,
+  // or there is none, or the domain has an urgent entry
+  logic urgent_one;
+  logic [3:0] scan_case;
+
+  always_comb begin
+    scan_case[3] = urgent;
+    scan_case[0] = !urgent && (failing & ~shared_q) != '0;
+    scan_case[1] = !urgent && (failing & ~shared_q) == '0 && (failing & shared_q) != '0;
+    scan_case[2] = !urgent && failing == '0;
+  end
+
+
+  assign urgent_one = (urgent_entry & (urgent_entry - 1'b1)) == '0;
+
+  sum_t urgent_upper_rule;
+  sum_t urgent_lower_rule;
+
+  always_comb begin
+    urgent_upper_rule = '0;
+    urgent_lower_rule = '0;
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (urgent_entry[e]) begin
+        urgent_upper_rule = upper_step[e];
+        urgent_lower_rule = lower_step[e];
+      end
     end
-    upper_same[NumEntries]    = upper_accepted == upper_urgent;
-    lower_same[NumEntries]    = lower_accepted == lower_urgent;
-    room_case[NumEntries]     = in_range && u_queue.urgent_pass;
-    upper_room_ok[NumEntries] = upper_fit(upper_urgent);
-    lower_room_ok[NumEntries] = lower_fit(lower_urgent);
   end
 
   // ==========================================================================
   // Assertions
   // ==========================================================================
 
-  // CHECK selects one check per task:
-  //   0 to 5    upper scan tree of entry CHECK
-  //   6 to 11   lower scan tree of entry CHECK - 6
-  //   12        step tree
-  //   13 to 19  scan sum of case CHECK - 13: what the queue accepts equals
-  //             the prefix of the last entry accepted (cases 0 to 5) or the
-  //             urgent entry (case 6), assuming the scan order
-  //   20 to 26  room of case CHECK - 20: a prefix, or the urgent entry,
-  //             that passes its check fits the set in use, assuming the trees
-  //   27        scan lemma: what the queue accepts fits the set in use,
-  //             assuming the scan sums and rooms of every case
-  // SIDE selects the upper (0) or the lower (1) side of checks 13 to 27,
-  // or both (2).
-  // The solvers prove one tree in seconds but stall on a conjunction of
-  // them, and the same holds for the scan lemma taken whole.
-  localparam int unsigned SumFirst  = 2 * NumEntries + 1;
-  localparam int unsigned RoomFirst = SumFirst + NumEntries + 1;
-  localparam int unsigned ScanCheck = RoomFirst + NumEntries + 1;
+  // CHECK selects the lemma of a task:
+  //   0   prefix networks equal running sums of their slot values
+  //   1   certain total and step trees equal plain sums
+  //   2   gather: slot s of a group holds the entry at position head + s,
+  //       each entry sits in one slot of each group, slot values and
+  //       pending bits are those of that entry
+  //   3   rooms are the per-cycle and window rooms of the rules, exactly
+  //   4   check of scan slot SLOT is the rules' check of its U and L, from
+  //       the prefix and, in the shared group, the certain total T
+  //   5   urgent check is the rules' check of the urgent entry
+  //   6   first failure and scatter: the queue accepts the pending entries
+  //       visited before the first failing visited entry
+  //   7   head rule, and heads stay positions
+  //   8   masked sums of scan slot SLOT: the sums of the group's entries
+  //       visited up to the slot, in entry order, equal the running sums
+  //   9   scan lemma: what the queue accepts fits the set in use, in case
+  //       CASE (first failure certain, shared, none, urgent; 4 for all)
+  localparam int unsigned CheckPrefix  = 0;
+  localparam int unsigned CheckTrees   = 1;
+  localparam int unsigned CheckGather  = 2;
+  localparam int unsigned CheckRooms   = 3;
+  localparam int unsigned CheckSlot    = 4;
+  localparam int unsigned CheckUrgent  = 5;
+  localparam int unsigned CheckFirst   = 6;
+  localparam int unsigned CheckHead    = 7;
+  localparam int unsigned CheckMasked  = 8;
+  localparam int unsigned CheckScan    = 9;
+
+  scan_sum_t  [NumEntries-1:0] certain_prefix_plain;
+  share_sum_t [NumEntries-1:0] shared_up_plain;
+  share_sum_t [NumEntries-1:0] shared_down_plain;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumEntries; s++) begin
+      certain_prefix_plain[s] = ((s == 0) ? scan_sum_t'(0) : certain_prefix_plain[s-1])
+                              + certain_slot_value[s];
+      shared_up_plain[s]      = ((s == 0) ? share_sum_t'(0) : shared_up_plain[s-1])
+                              + shared_slot_up[s];
+      shared_down_plain[s]    = ((s == 0) ? share_sum_t'(0) : shared_down_plain[s-1])
+                              + shared_slot_down[s];
+    end
+  end
+
+  logic prefix_ok;
+  logic trees_ok;
+  logic gather_ok;
+  logic rooms_ok;
+  logic [ScanSlots-1:0] check_ok;
+  logic urgent_ok;
+  logic first_ok;
+  logic [ScanSlots-1:0] masked_ok;
+
+  always_comb begin
+    entry_mask_t column;
+    entry_id_t   e;
+    prefix_ok = certain_sum == certain_prefix_plain && shared_up_sum == shared_up_plain
+             && shared_down_sum == shared_down_plain;
+
+    trees_ok = certain_total[0] + certain_total[1] == total_plain
+            && step_pair[0] + step_pair[1] == step_plain;
+
+    gather_ok = 1'b1;
+    for (int unsigned g = 0; g < 2; g++) begin
+      for (int unsigned s = 0; s < NumEntries; s++) begin
+        for (int unsigned i = 0; i < NumEntries; i++) begin
+          if (slot_select[g][s][i] != (entry_at[g][s] == entry_id_t'(i))) gather_ok = 1'b0;
+        end
+      end
+      for (int unsigned i = 0; i < NumEntries; i++) begin
+        for (int unsigned s = 0; s < NumEntries; s++) column[s] = slot_select[g][s][i];
+        if (column == '0 || (column & (column - 1'b1)) != '0) gather_ok = 1'b0;
+      end
+    end
+    for (int unsigned s = 0; s < NumEntries; s++) begin
+      e = entry_at[0][s];
+      if (sum_t'(certain_slot_value[s]) != certain_visit[s]) gather_ok = 1'b0;
+      if (slot_pending[s] != (pending[e] && !shared_q[e])) gather_ok = 1'b0;
+      e = entry_at[1][s];
+      if (sum_t'({1'b0, shared_slot_up[s]}) != shared_up_visit[s]) gather_ok = 1'b0;
+      if (sum_t'({1'b0, shared_slot_down[s]}) != shared_down_visit[s]) gather_ok = 1'b0;
+      if (slot_pending[NumEntries+s] != (pending[e] && shared_q[e])) gather_ok = 1'b0;
+    end
+
+    rooms_ok = upper_cycle == ((budget.up < budget.window_up) ? sum_t'(budget.up)
+                                                               : sum_t'(budget.window_up))
+            && lower_cycle == -((budget.down < budget.window_down) ? sum_t'(budget.down)
+                                                                    : sum_t'(budget.window_down))
+            && room[0] == sum_t'(budget.window_up) - max_suffix_i - step_plain
+            && room[1] == upper_cycle - total_plain
+            && room[2] == sum_t'(budget.window_up) - max_suffix_i - step_plain - total_plain
+            && room[3] == -sum_t'(budget.window_down) - min_suffix_i - step_plain
+            && room[4] == total_plain - lower_cycle
+            && room[5] == sum_t'(budget.window_down) + min_suffix_i + step_plain + total_plain;
+
+    for (int unsigned x = 0; x < ScanSlots; x++) begin
+      check_ok[x] = slot_over[x] != fits(upper_running[x], lower_running[x]);
+    end
+
+    urgent_ok = urgent_pass == fits(urgent_upper_rule, urgent_lower_rule);
+
+    first_ok = accept_scan == (!scan_enable ? '0
+                             : urgent       ? (urgent_entry & pending & {NumEntries{urgent_pass}})
+                             :                accept_rule);
+
+    for (int unsigned s = 0; s < NumEntries; s++) begin
+      masked_ok[s]            = certain_masked[s] == certain_running[s];
+      masked_ok[NumEntries+s] = shared_up_masked[s] == shared_up_running[s]
+                             && shared_down_masked[s] == shared_down_running[s];
+    end
+  end
+
+  // The head lemma starts from a reset; every other lemma holds in any state.
+  logic first_q = 1'b1;
+
+  always @(posedge clk_i) first_q <= 1'b0;
+
+  always_comb begin
+    if (CHECK == CheckHead && first_q) assume (!rst_ni);
+  end
 
   always @(posedge clk_i) begin
-    for (int unsigned i = 0; i < NumEntries; i++) begin
-      if (CHECK == i) assert (upper_pair[i][0] + upper_pair[i][1] == upper_prefix[i]);
-      if (CHECK == NumEntries + i) assert (lower_pair[i][0] + lower_pair[i][1] == lower_prefix[i]);
-    end
-    if (CHECK == 2 * NumEntries) assert (step_pair[0] + step_pair[1] == step_plain);
+    // Side conditions of every lemma but the head rule, which proves the
+    // range of the heads
+    if (CHECK != CheckHead) assume (heads_ok);
+    assume (order_ok);
 
-    if (CHECK >= SumFirst) begin
-      assume (order_holds);
+    // Assumed lemmas, each proved by its own task
+    if (CHECK == CheckRooms || CHECK == CheckSlot || CHECK == CheckUrgent
+        || CHECK == CheckScan) begin
+      assume (in_range);
+      assume (trees_ok);
     end
-    if (CHECK >= RoomFirst) begin
-      for (int unsigned i = 0; i < NumEntries; i++) begin
-        assume (upper_pair[i][0] + upper_pair[i][1] == upper_prefix[i]);
-        assume (lower_pair[i][0] + lower_pair[i][1] == lower_prefix[i]);
-      end
+    if (CHECK == CheckSlot || CHECK == CheckUrgent) begin
+      assume (rooms_ok);
     end
-    if (CHECK == ScanCheck) begin
-      for (int unsigned c = 0; c <= NumEntries; c++) begin
-        assume (!scan_case[c] || (upper_same[c] && lower_same[c]));
-        assume (!room_case[c] || (upper_room_ok[c] && lower_room_ok[c]));
-      end
+    if (CHECK == CheckSlot) begin
+      assume (prefix_ok);
+      assume (gather_ok);
+    end
+    if (CHECK == CheckMasked && SLOT % NumEntries != 0) assume (masked_ok[SLOT-1]);
+    if (CHECK == CheckScan) begin
+      assume (check_ok == '1);
+      assume (!urgent_one || urgent_ok);
+      assume (first_ok);
+      assume (masked_ok == '1);
     end
 
-    for (int unsigned c = 0; c <= NumEntries; c++) begin
-      if (CHECK == SumFirst + c && SIDE != 1) assert (!scan_case[c] || upper_same[c]);
-      if (CHECK == SumFirst + c && SIDE != 0) assert (!scan_case[c] || lower_same[c]);
-      if (CHECK == RoomFirst + c && SIDE != 1) assert (!room_case[c] || upper_room_ok[c]);
-      if (CHECK == RoomFirst + c && SIDE != 0) assert (!room_case[c] || lower_room_ok[c]);
+    if (CHECK == CheckPrefix) assert (prefix_ok);
+    if (CHECK == CheckTrees) assert (trees_ok);
+    if (CHECK == CheckGather) assert (gather_ok);
+    if (CHECK == CheckRooms) assert (rooms_ok);
+    if (CHECK == CheckSlot) assert (check_ok[SLOT]);
+    if (CHECK == CheckUrgent) assert (!urgent_one || urgent_ok);
+    if (CHECK == CheckFirst) assert (first_ok);
+    if (CHECK == CheckHead) begin
+      assert (heads_ok);
+      assert (head_d == head_rule);
     end
-    if (CHECK == ScanCheck) begin
-      for (int unsigned c = 0; c <= NumEntries; c++) begin
-        if (SIDE != 1) assert (!scan_case[c] || upper_fits);
-        if (SIDE != 0) assert (!scan_case[c] || lower_fits);
-      end
+    if (CHECK == CheckMasked) assert (masked_ok[SLOT]);
+    if (CHECK == CheckScan && (CASE == 4 || scan_case[CASE])) begin
+      assert (!in_range || bypass_i != '0 || accept_scan == '0 || !urgent_one
+              || fits(upper_accepted, lower_accepted));
     end
   end
 
