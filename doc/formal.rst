@@ -55,8 +55,8 @@ harness by the task named in Section 4. The harness tops are listed below.
      - The engine alone on free requests, OFF states, hints, freezes and
        fallbacks, with the lemmas of the budget proof
    * - ``bdt_formal_queue``
-     - One domain queue with every input and register free, for the sum
-       trees of the scan and the step and for the scan lemma
+     - One domain queue with every input and register free, for the scan
+       lemmas
    * - ``bdt_formal_gates``
      - The availability interface and the sequencer alone on free grants,
        directions and in-flight bits
@@ -84,7 +84,7 @@ The files below are all in ``dv/formal``.
    * - ``bdt_formal_engine.sv``
      - Engine harness and budget lemmas
    * - ``bdt_formal_queue.sv``
-     - Queue harness for the sum trees and the scan lemma
+     - Queue harness for the scan lemmas
    * - ``bdt_formal_gates.sv``
      - Availability harness with its induction invariants
    * - ``bdt_formal_avail.sv``
@@ -287,21 +287,183 @@ into lemmas.
 
 The scan lemma, that what a domain accepts in a cycle fits the budget set
 in use, is proved on one queue (``bdt_formal_queue``) with every input and
-register free. A cycle in which the queue scans has its registered copies
-equal to the live decode, so the lemma needs no induction and never holds
-more than one domain's sums. It is split in three steps, each solved by
-``smtbmc bitwuzla`` in under a minute. The sum step shows that the plain
-sum of what the queue accepts equals the prefix sum of the last entry
-accepted (or the urgent entry) under the scan order. The room step shows
-that a prefix which passes the queue's modular checks fits the set, given
-the trees and the ranges of the history extrema and the step. The last
-step joins the two for every case. Taken whole, the same lemma did not
-finish in 20 minutes on the engine, nor in the 2 minutes it was given on
-one queue with ``smtbmc bitwuzla`` or ``abc pdr``.
+register free. The queue (``bdt_adm_queue``) holds the registers, and its
+scan module (``u_scan``, ``bdt_adm_scan``) computes their next values. The
+scan gathers the entries into scan slots (slot *s* of a group is queue
+position head + *s*, the certain group first) through the rotated order
+copy ``slot_entry_q``, which holds the order copy read from each head. It
+takes prefix sums of the slot values as carry-save pairs, and checks each
+slot with four sign tests, each of one slot pair against one room after a
+4:2 compression. The rooms are computed once per domain, as pairs where
+they contain the step *h* or the certain total *T*, with the constants of
+the negated pairs folded in. A Sklansky OR network (``running_or``) finds
+the first failing slot, and the accept bits are scattered back to the
+entries through the slot selects. The lemmas follow these steps, and every
+one of them holds in a single cycle except the rotation invariant, which
+is proved from a reset.
+
+Each lemma assumes that the order copy is a permutation of 0 to 5
+(``budget_order`` proves it in the engine), that both heads are positions
+below 6 and that ``slot_entry_q[g][s]`` equals ``order_q[(head_q[g] + s)
+mod 6]`` for both groups and every slot. ``budget_rotation`` proves the
+last two from a reset while the order copy is a permutation. It takes the
+step of ``budget_head`` as given, which proves for any state that holds
+the three conditions that the next heads are positions and the next
+rotated copy reads the next order copy (the live order) from the next
+heads. A changed order holds the heads and rotates the live order by them,
+and otherwise the one-hot move that selects each new head also rotates the
+copy, so the step holds in both cases.
+
+The solvers do not prove, in reasonable time, that a sum taken in entry
+order equals the same operands summed in scan order when the order is
+symbolic: the sum of all six certain values in both orders was still open
+after several minutes with ``smtbmc yices`` and ``smtbmc bitwuzla``.
+Adding one slot at a time is quick, because the two sums then differ by a
+single operand. The masked-sum tasks therefore walk the scan one slot at a
+time, each assuming the slot before. The lemmas are listed below. "The
+rotated copy" in the table stands for the heads being positions together
+with the ``slot_entry_q`` relation above.
+
+.. list-table:: Scan lemmas on one queue
+   :header-rows: 1
+
+   * - Task
+     - Proves
+     - Assumes
+   * - ``budget_prefix``
+     - Each of the three prefix networks (certain values, shared upper and
+       lower magnitudes) gives at every slot a pair whose sum is the running
+       sum of its slot values (signed in the certain network)
+     - Order and the rotated copy
+   * - ``budget_trees``
+     - The pairs of the certain total *T* and of the step *h* sum to the
+       plain sums of their operands
+     - Order and the rotated copy
+   * - ``budget_gather``
+     - Slot *s* of each group selects the entry at position head + *s*,
+       every entry lies in exactly one slot of each group, and each slot's
+       value and pending bit are those of its entry under the contribution
+       table of Section 7.3 of the interface specification
+     - Order and the rotated copy
+   * - ``budget_sums``
+     - The prefix pairs of every slot sum to the running sums of the rules
+       (*U* of the certain group and both shared magnitudes, in scan order,
+       from the entries at each position)
+     - The prefix networks, the gather, order and the rotated copy
+   * - ``budget_rooms``
+     - The per-cycle rooms are min(``up``, ``window_up``) and
+       min(``down``, ``window_down``). The pairs of the certain window rooms
+       sum to ``window_up`` - maxE - *h* + 2 and ``window_down`` + minE +
+       *h*, and those of the shared rooms to the per-cycle and window rooms
+       less or plus *T*, each + 2, all exact modulo 2\ :sup:`13`
+     - The trees, the ranges of the extrema (0 to 1023) and of *h* (-255
+       to 255), order and the rotated copy
+   * - ``budget_check_0`` to ``budget_check_11``
+     - The failure bit of scan slot *x* equals the check of Section 7.5 of
+       the interface specification on *U* and *L* of the slot, with *SU* and
+       *SL* from *h* and the extrema. *U* and *L* are running sums in scan
+       order, and a shared slot starts from *T*
+     - The slot sums, the trees, the rooms, the ranges, order and the
+       rotated copy, with the prefix pairs and the tree pairs cut free
+   * - ``budget_check_urgent``
+     - The urgent check equals the same check on the urgent entry alone
+     - At most one urgent entry, the trees, the rooms, the ranges, order
+       and the rotated copy
+   * - ``budget_first``
+     - The queue accepts nothing while frozen, held or changing its order,
+       the urgent entry alone if it passes, and otherwise exactly the
+       pending entries visited before the first failing visited entry
+     - Order and the rotated copy, with the slot failure bits cut free
+   * - ``budget_head``
+     - Each head moves as Section 7.8 of the interface specification
+       states, the next heads are below 6, and the next rotated copy reads
+       the live order from the next heads
+     - Order and the rotated copy, with the slot failure bits cut free
+   * - ``budget_rotation``
+     - The heads stay below 6 and ``slot_entry_q`` reads the order copy from
+       each head (depth 2, from a reset)
+     - Order, and the step proved by ``budget_head``, with the slot failure
+       bits and the urgent check cut free
+   * - ``budget_masked_0`` to ``budget_masked_11``
+     - For scan slot *x*, the sum of the group's pending entries visited up
+       to the slot, taken in entry order, equals the running sum in scan
+       order (certain group for *x* below 6, both shared magnitudes above)
+     - Order, the rotated copy, and the same lemma for slot *x* - 1 within
+       the group
+   * - ``budget_scan_certain``, ``budget_scan_shared``,
+       ``budget_scan_none``, ``budget_scan_urgent``
+     - What the queue accepts fits ``up``, ``down`` and the windows of the
+       set in use, in four cases: the first failing entry is certain,
+       shared, there is none, or the domain has an urgent entry
+     - Every lemma above, with at most one urgent entry and the ranges
+
+The scan lemma sums the accepted entries with their certain and shared
+parts apart. The engine sums the same terms in one sum, which is equal by
+reordering, so it takes the lemma unchanged.
+
+The position-order scan replaced a scan with one masked carry-save tree per
+entry over every entry ahead of it. An equivalence check of the final queue
+against the earlier one was run once, outside the repository, with the
+earlier file taken from history (``git show bcade1e:rtl/bdt_adm_queue.sv``,
+module renamed ``bdt_adm_queue_old``) and the final queue read with its scan
+module, prefix networks, carry-save trees, window unit and package. The
+miter drives both queues from reset with the same free inputs, assumes that
+positions 0 to *N* - 1 of the order are a permutation of 0 to *N* - 1 in
+every cycle and that the extrema lie in [0, 6 * *N* * 31] and [-6 * *N* *
+31, 0], and asserts that ``accept_o``, ``step_o``, ``urgent_o``,
+``requested_o`` and ``accepted_o`` are equal in every cycle and that the new
+``denied_o`` equals the earlier one of the cycle before (0 in the first
+cycle). Both queues reset to the same reversed order with fixed candidate
+and class masks. The induction invariants are equal heads, accept
+registers, accepted directions and class copies, heads below *N*, the
+earlier position copies being the inverse of the new order copy, and
+``slot_entry_q[g][s]`` equal to ``order_q[(head_q[g] + s) mod N]``. The
+tasks were started together, each with a time-out of 20 minutes, on a
+machine shared with other work (load average about 18 on 8 cores), with
+the command below, run in the folder of the miter.
+
+.. code-block:: text
+
+   TMPDIR=/tmp sby -f queue_eqv.sby <task>
+
+The table gives the result of each task at *N* = 6. The check did not
+decide, so it was not run at *N* = 12.
+
+.. list-table:: Equivalence check of the final queue
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Mode and depth
+     - Seconds
+     - Result
+   * - ``n6``
+     - ``smtbmc yices``
+     - k-induction, k = 1, with the invariants
+     - 1201
+     - TIMEOUT: base case passed in 1 second, induction step open
+   * - ``n6_pdr``
+     - ``abc pdr``
+     - Unbounded, without the invariants (211 flip-flops after ``abc``)
+     - 1201
+     - TIMEOUT: frame 2 open
+   * - ``n6_bmc``
+     - ``abc bmc3``
+     - Bounded, depth 30, from reset
+     - 20
+     - Not run: it was stopped after 20 seconds to free a solver process
+       for the lemma tasks
+
+Each cycle of the check is a combinational equivalence between sums taken
+per entry in entry order and carry-save prefix sums in scan order under a
+symbolic order, which the solvers do not prove whole (see above). The scan
+lemmas establish the same step one slot at a time for the new queue only.
+The equivalence is therefore not proved, and the new queue rests on the
+scan lemmas and on the reference scan that every simulation bench checks.
 
 The budget group (``budget_engine``) then takes the scan lemma as given.
-Its script cuts the queue's check results (``over`` and ``urgent_pass``)
-into free signals with ``cutpoint``, so the solver sees the step and window
+Its script cuts the queue's check results (``slot_over`` and
+``urgent_pass``) into free signals with ``cutpoint``, so the solver sees the step and window
 arithmetic only. The cut design allows every acceptance the real one
 allows, and the assumed lemmas constrain it, so a proof on it holds for
 the design. A lemma proved by one task is assumed by another only when the
@@ -365,35 +527,17 @@ lists the tasks and what each one assumes.
      - Full
      - P6
      - P2 (``edges_avail``)
-   * - ``budget_tree_*``
+   * - ``budget_prefix`` to ``budget_scan_urgent``
      - Queue
-     - Each carry-save pair of the scan (12 tasks) and of the step equals
-       the plain sum of its operands
-     - Nothing
+     - The scan lemmas of the table above, ending in the scan lemma: what
+       the queue accepts fits ``up``, ``down`` and the windows of the set
+       in use
+     - Their own side conditions (table above)
    * - ``budget_order``
      - Engine
-     - At most one urgent entry per domain, and the entries a domain accepts
-       are exactly the pending entries scanned no later than the last one
-       accepted
-     - The trees
-   * - ``budget_sum_*``
-     - Queue
-     - For each case (last entry accepted 0 to 5, or ``urgent``), the
-       plain sum of what the queue accepts on each side equals the prefix
-       sum of that entry or the urgent entry's own step
-     - The scan order
-   * - ``budget_room_*``
-     - Queue
-     - For each case, a prefix (or the urgent entry) that passes the
-       queue's checks fits ``up``, ``down`` and the windows of the set in
-       use, with the exact step *h(t)* and the history extrema, while the
-       extrema and the step lie in their ranges
-     - The trees and the scan order
-   * - ``budget_scan``
-     - Queue
-     - What the queue accepts fits ``up``, ``down`` and the windows of the
-       set in use, in every case
-     - The sums and rooms of every case, the scan order
+     - The side conditions of the scan lemmas: at most one urgent entry per
+       domain while it scans, and every order copy is a permutation
+     - The step tree, the heads and the rotated copy (``budget_rotation``)
    * - ``budget_engine``
      - Engine, scan checks cut
      - P1 on ``step_o``: every charged step within ``up`` and ``down`` and
@@ -407,7 +551,9 @@ lists the tasks and what each one assumes.
        the bounds accepted in *t* - 1 (0 when the domain is frozen), a
        charged step after a bypass is the bypassed weight, and the
        registered fit bits imply both window checks of the bypass
-     - The step tree, the scan order and the scan lemma (``budget_scan``)
+     - The step tree, the heads and the rotated copy
+       (``budget_rotation``), the side conditions
+       (``budget_order``) and the scan lemma (``budget_scan_*``)
    * - ``budget``
      - Full
      - P1 at the clock enables, with the invariants that the clock-enable
@@ -680,46 +826,44 @@ decided task it leaves to the full run, with the reason from ``ci.list``.
 ``run_formal.py`` stops with an error when a task of the ``.sby`` file is
 missing from ``ci.list`` or a listed task does not exist.
 
-The CI set holds the trees, the scan lemma tasks (``budget_sum_*``,
-``budget_room_*`` and ``budget_scan``), ``budget_order``, ``budget``,
+The CI set holds the scan lemma tasks (``budget_prefix`` to
+``budget_scan_urgent``, 37 tasks), ``budget_order``, ``budget``,
 ``requests_grant``, ``available``, ``edges_avail``, ``edges_free``,
-``edges_cover``, ``count_range``, ``step``, ``latency_case``,
-``b2_first`` and ``b2_last``, 40 tasks in all. ``requests_open`` and
-``requests_kept``, which take about 10 minutes each alone, the four cover
-tasks, ``b2_aging`` and the failing ``latency_pair`` run only in the full
-run, and the undecided tasks are reported from the list.
+``edges_cover``, ``count_range``, ``step``, ``latency_case``, ``b2_first``
+and ``b2_last``, 49 tasks in all. ``requests_open`` and ``requests_kept``,
+which take about 10 minutes each alone, the four cover tasks, ``b2_aging``
+and the failing ``latency_pair`` run only in the full run, and the
+undecided tasks are reported from the list.
 
-The CI set was first run in this round through ``make formal-ci
-FORMAL_JOBS=3``, with three jobs because the machine was shared with other
-work (load average about 15 on 8 cores). 36 tasks passed, and the former
-task ``edges`` (P2 on the full harness) was stopped at the budget of 840
-seconds, so the run failed. Rerun alone, it was still open at its time-out
-of 20 minutes (``abc pdr`` at frame 21). It took 233 seconds in the round
-before, on the design before the programmable sub-entry counts.
+The CI set was run on the final scan through ``make formal-ci
+FORMAL_JOBS=4`` on a machine shared with other work (load average 5 to 18
+on 8 cores during the run). All 49 tasks passed, and the run took 471
+seconds against its budget of 840. The scan lemma tasks took 3 to 234
+seconds each, the longest being ``budget_scan_shared`` (234), and the
+longest tasks of the set were ``b2_last`` (227) and ``b2_first`` (220).
+Two runs before it failed. In the first, with nothing cut in the slot
+checks, the shared slot checks took up to 220 seconds each, and 14 tasks
+had not finished when the budget of 840 seconds ran out. In the second,
+which also cut the running sums of the harness free, ``budget_check_8`` and
+``budget_check_10`` found counterexamples in which the free sums wrap, and
+the run was stopped. The slot checks as they stand cut the prefix and tree
+pairs only.
 
-``edges`` was then replaced by ``edges_avail``, ``edges_free``,
-``edges_cover`` and ``count_range`` (Section 4.1), which take under 15
-seconds each. The CI set of 40 tasks was run again through ``make
-formal-ci FORMAL_JOBS=2`` at a load average of about 14 on 8 cores. All 40
-passed, in 399 seconds for the run and 797 seconds of solver time. The set
-has not been run with four jobs in this round.
-
-The table below was written by ``run_formal.py --collect`` from the last
-logged run of each task in this round, the first CI run above and runs of
-one or two tasks at a time. The rows of the four tasks of Section 4.1 come
-from the second CI run, and the other rows were not updated from it. Tasks
-marked NOT RUN were not run in this round. Their last results, from the
-round before, are PASS for ``requests_open`` (503 seconds),
-``requests_kept`` (218) and the two cover tasks of the full harness, and a
-time-out after frame 50 for ``latency``. ``b2_free`` was run outside
-``run_formal.py`` with longer time-outs (Section 9). The rows of
-``latency_case``, ``latency_pair``, ``aging_limit``, ``b2_first`` and
-``b2_last`` are from runs of up to three tasks at a time on the design with
-the shared scan module of the admission queue (``bdt_adm_scan``), and those
-of ``b2_aging`` and ``b2_cover`` from runs on the queue just before it.
+The table below was written by ``run_formal.py --collect`` from the CI run
+above, and its rows of the tasks outside the CI set were kept from the
+runs of the round before. Tasks marked NOT RUN were not run in either.
+Their last results, from the round before, are PASS for
+``requests_open`` (503 seconds), ``requests_kept`` (218) and the two cover
+tasks of the full harness, and a time-out after frame 50 for ``latency``.
+``b2_free`` was run outside ``run_formal.py`` with longer time-outs
+(Section 9). The rows of ``latency_pair`` and ``aging_limit`` are from runs
+on the design with the shared scan module of the admission queue
+(``bdt_adm_scan``), and those of ``b2_aging`` and ``b2_cover`` from runs on
+the queue just before it. ``budget_engine`` was not run on the final scan.
 Seconds are the solver's wall-clock time on a shared machine.
 
-.. Generated by run_formal.py from the last logged run of each task.
+.. Generated by run_formal.py from the last logged run of each task, merged with
+   the rows of earlier runs for the tasks outside the CI set.
 
 .. list-table:: Formal results
    :header-rows: 1
@@ -729,170 +873,215 @@ Seconds are the solver's wall-clock time on a shared machine.
      - Depth
      - Seconds
      - Verdict
-   * - ``budget_tree_u0``
-     - smtbmc yices
+   * - ``budget_prefix``
+     - smtbmc bitwuzla
      - unbounded (k = 1)
      - 5
      - PASS
-   * - ``budget_tree_u1``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 6
-     - PASS
-   * - ``budget_tree_u2``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 6
-     - PASS
-   * - ``budget_tree_u3``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 6
-     - PASS
-   * - ``budget_tree_u4``
+   * - ``budget_trees``
      - smtbmc yices
      - unbounded (k = 1)
      - 7
      - PASS
-   * - ``budget_tree_u5``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 6
-     - PASS
-   * - ``budget_tree_l0``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 6
-     - PASS
-   * - ``budget_tree_l1``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 5
-     - PASS
-   * - ``budget_tree_l2``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 5
-     - PASS
-   * - ``budget_tree_l3``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 6
-     - PASS
-   * - ``budget_tree_l4``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 6
-     - PASS
-   * - ``budget_tree_l5``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 7
-     - PASS
-   * - ``budget_tree_step``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 6
-     - PASS
-   * - ``budget_sum_0``
+   * - ``budget_gather``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 11
+     - 4
      - PASS
-   * - ``budget_sum_1``
+   * - ``budget_sums``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 11
+     - 4
      - PASS
-   * - ``budget_sum_2``
+   * - ``budget_rooms``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 9
+     - 14
      - PASS
-   * - ``budget_sum_3``
+   * - ``budget_check_0``
      - smtbmc bitwuzla
      - unbounded (k = 1)
      - 10
      - PASS
-   * - ``budget_sum_4``
+   * - ``budget_check_1``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 10
+     - 25
      - PASS
-   * - ``budget_sum_5``
+   * - ``budget_check_2``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 10
+     - 37
      - PASS
-   * - ``budget_sum_urgent``
+   * - ``budget_check_3``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 6
+     - 36
      - PASS
-   * - ``budget_room_0``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 33
-     - PASS
-   * - ``budget_room_1``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 28
-     - PASS
-   * - ``budget_room_2``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 43
-     - PASS
-   * - ``budget_room_3``
+   * - ``budget_check_4``
      - smtbmc bitwuzla
      - unbounded (k = 1)
      - 34
      - PASS
-   * - ``budget_room_4``
+   * - ``budget_check_5``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 34
+     - PASS
+   * - ``budget_check_6``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 21
+     - PASS
+   * - ``budget_check_7``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 40
+     - PASS
+   * - ``budget_check_8``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 43
+     - PASS
+   * - ``budget_check_9``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 57
+     - PASS
+   * - ``budget_check_10``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 88
+     - PASS
+   * - ``budget_check_11``
      - smtbmc bitwuzla
      - unbounded (k = 1)
      - 42
      - PASS
-   * - ``budget_room_5``
+   * - ``budget_check_urgent``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 28
+     - 10
      - PASS
-   * - ``budget_room_urgent``
+   * - ``budget_first``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 11
+     - 15
      - PASS
-   * - ``budget_scan``
+   * - ``budget_head``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 61
+     - 9
+     - PASS
+   * - ``budget_rotation``
+     - smtbmc yices
+     - unbounded (k = 2)
+     - 2
+     - PASS
+   * - ``budget_masked_0``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 2
+     - PASS
+   * - ``budget_masked_1``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 3
+     - PASS
+   * - ``budget_masked_2``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 6
+     - PASS
+   * - ``budget_masked_3``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 14
+     - PASS
+   * - ``budget_masked_4``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 15
+     - PASS
+   * - ``budget_masked_5``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 15
+     - PASS
+   * - ``budget_masked_6``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 2
+     - PASS
+   * - ``budget_masked_7``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 3
+     - PASS
+   * - ``budget_masked_8``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 8
+     - PASS
+   * - ``budget_masked_9``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 13
+     - PASS
+   * - ``budget_masked_10``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 13
+     - PASS
+   * - ``budget_masked_11``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 10
+     - PASS
+   * - ``budget_scan_certain``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 86
+     - PASS
+   * - ``budget_scan_shared``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 233
+     - PASS
+   * - ``budget_scan_none``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 110
+     - PASS
+   * - ``budget_scan_urgent``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 7
      - PASS
    * - ``budget_order``
      - smtbmc yices
      - unbounded (k = 3)
-     - 52
+     - 13
      - PASS
    * - ``budget_engine``
      - smtbmc bitwuzla
      - unbounded (k = 2)
-     - 85
-     - UNDECIDED, known (UNKNOWN), last step checked base case passed, induction step failed
+     - 1201
+     - UNDECIDED, known (TIMEOUT), last step checked base case passed, induction step open
    * - ``budget``
      - smtbmc yices
      - unbounded (k = 2)
-     - 79
+     - 49
      - PASS
    * - ``edges_avail``
      - abc pdr
      - unbounded
-     - 4
+     - 2
      - PASS
    * - ``edges_free``
      - abc pdr
      - unbounded
-     - 2
+     - 1
      - PASS
    * - ``edges_cover``
      - smtbmc yices
@@ -902,17 +1091,17 @@ Seconds are the solver's wall-clock time on a shared machine.
    * - ``count_range``
      - abc pdr
      - unbounded
-     - 12
+     - 6
      - PASS
    * - ``available``
      - smtbmc yices
      - unbounded (k = 3)
-     - 4
+     - 1
      - PASS
    * - ``requests_grant``
      - abc pdr
      - unbounded
-     - 104
+     - 43
      - PASS
    * - ``requests_open``
      - abc pdr
@@ -927,7 +1116,7 @@ Seconds are the solver's wall-clock time on a shared machine.
    * - ``step``
      - smtbmc yices
      - unbounded (k = 3)
-     - 141
+     - 95
      - PASS
    * - ``latency``
      - abc bmc3
@@ -937,7 +1126,7 @@ Seconds are the solver's wall-clock time on a shared machine.
    * - ``latency_case``
      - abc bmc3
      - 61
-     - 143
+     - 116
      - PASS
    * - ``latency_pair``
      - abc bmc3
@@ -962,12 +1151,12 @@ Seconds are the solver's wall-clock time on a shared machine.
    * - ``b2_first``
      - abc bmc3
      - 61
-     - 256
+     - 219
      - PASS
    * - ``b2_last``
      - abc bmc3
      - 61
-     - 257
+     - 226
      - PASS
    * - ``b2_aging``
      - abc bmc3
@@ -1386,13 +1575,21 @@ that every sub-clock fall is the step of the OFF grant before it.
 
 The following is not proved, or is proved only in part.
 
-* P1 does not hold for the design as it stands: the bypass case of
-  Section 6 breaks the lower window, and ``budget_engine`` fails in its
-  induction step at the lower window of the fit bits. Every other link
-  is proved: P2, the sum trees, the scan order, the scan lemma on one
-  queue, the step match P6 and the step from the engine to the clock
-  enables (``budget``), all with free fallback and the progressive row.
-  ``budget`` assumes P1 on ``step_o``, so it carries the same gap.
+* P1 on ``step_o`` is not proved. The bypass case of Section 6 broke the
+  lower window before the fit bit took its lower term. With the scan lemma
+  of the first position-order scan assumed, ``budget_engine`` passed its
+  base case at k = 2 and its induction step was open at its time-out of 20
+  minutes (``smtbmc bitwuzla``). It has not been run on the final scan.
+  Every other link is proved: P2 (``edges_avail``), the scan lemmas on one
+  queue and their side conditions in the engine, the step match P6 and the
+  step from the engine to the clock enables (``budget``), all with free
+  fallback and the progressive row. ``budget`` assumes P1 on ``step_o``, so
+  it carries the same gap.
+* The position-order scan is not proved equivalent to the scan it
+  replaced (Section 4): the check of the final queue at *N* = 6 timed out
+  with ``smtbmc yices`` and ``abc pdr``. The scan lemmas prove what the
+  budget needs from it with the extrema up to 1023, the range that
+  ``budget_engine`` asserts.
 * P2 is proved on the availability interface alone (``edges_avail``)
   under the grant rules of ``requests_grant`` and the count range of
   ``count_range`` (Section 4.1). ``requests_grant`` proves the grant rules
