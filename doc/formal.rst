@@ -407,6 +407,18 @@ not decide on the shared machine. The table gives each attempt.
      - Bounded, from reset
      - Frames 0 and 1 hold, frame 2 open after 6 minutes, stopped
 
+A second, compositional miter at *N* = 6, with the extrema within 1023,
+splits each cycle in two. With the failure bits and urgent checks of both
+scans cut free, and assumed equal entry by entry in every cycle in which
+the register relation holds, ``smtbmc bitwuzla`` proves the register
+relation and every output equality by induction from reset in 60 seconds.
+The urgent checks of the two scans agree in every cycle in which the
+relation holds, given the rooms and trees of the new queue (15 seconds).
+The agreement of one entry's failure bits, given the slot checks and masked
+sums that the scan lemmas prove for the new queue, was open after 10
+minutes for entry 0 and after 10 minutes for entries 1 and 2, and was not
+run for entries 3 to 5. This miter leaves the equivalence open as well.
+
 Each cycle of the check is a combinational equivalence between sums taken
 per entry in entry order and prefix sums in scan order under a symbolic
 order, which the solvers do not prove whole (see above). The scan lemmas
