@@ -455,7 +455,9 @@ decide, so it was not run at *N* = 12.
        for the lemma tasks
 
 A second, compositional miter at *N* = 6, with the extrema within 1023,
-splits each cycle in two. With the failure bits and urgent checks of both
+was run on the first version of the rebuilt scan, before its order copy
+was rotated in registers and its rooms kept in carry-save form, and was not
+rerun on the final scan. It splits each cycle in two. With the failure bits and urgent checks of both
 scans cut free, and assumed equal entry by entry in every cycle in which
 the register relation holds, ``smtbmc bitwuzla`` proves the register
 relation and every output equality by induction from reset in 60 seconds.
@@ -464,7 +466,7 @@ relation holds, given the rooms and trees of the new queue (15 seconds).
 The agreement of one entry's failure bits, given the slot checks and masked
 sums that the scan lemmas prove for the new queue, was open after 10
 minutes for entry 0 and after 10 minutes for entries 1 and 2, and was not
-run for entries 3 to 5. This miter leaves the equivalence open as well.
+run for entries 3 to 5. This miter left the equivalence open as well.
 
 Each cycle of the check is a combinational equivalence between sums taken
 per entry in entry order and carry-save prefix sums in scan order under a
