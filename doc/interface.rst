@@ -1671,7 +1671,7 @@ of 1 clears a flag, a write of 0 has no effect).
    * - 0x000
      - ``ID``
      - RO
-     - Identification and build options
+     - Identification, release and build options
    * - 0x004
      - ``CTRL``
      - WO
@@ -1779,11 +1779,23 @@ values are those of the full build.
      - Reset
      - Meaning
    * - ``ID``
-     - [31:16]
+     - [31:24]
      - ``MAGIC``
      - RO
-     - 0xBD70
+     - 0xBD
      - Block identifier
+   * - ``ID``
+     - [23:20]
+     - ``MAJOR``
+     - RO
+     - 1
+     - Major release number
+   * - ``ID``
+     - [19:16]
+     - ``MINOR``
+     - RO
+     - 0
+     - Minor release number
    * - ``ID``
      - [15:8]
      - ``DOMAINS``

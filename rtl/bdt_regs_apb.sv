@@ -175,14 +175,23 @@ module bdt_regs_apb
   // First page read data
   // ==========================================================================
 
+  localparam id_word_t IdWord = '{
+    magic:       IdMagic,
+    major:       IdVersionMajor,
+    minor:       IdVersionMinor,
+    domains:     8'(NUM_DOMAINS),
+    reserved:    '0,
+    droop:       DROOP_EN,
+    progressive: PROGRESSIVE_EN,
+    preempt:     PREEMPT_EN
+  };
+
   word_t low_data;
 
   always_comb begin
     low_data = '0;
     case (int'(low_index))
-      WordId: begin
-        low_data = {IdMagic, 8'(NUM_DOMAINS), 5'd0, DROOP_EN, PROGRESSIVE_EN, PREEMPT_EN};
-      end
+      WordId:            low_data = IdWord;
       WordStatus:        low_data = word_t'({hold_i, busy_i});
       WordResult: begin
         low_data = {10'd0, result_i.module_id, 4'd0, result_i.entry, result_i.domain,

@@ -59,9 +59,26 @@ package bdt_regs_pkg;
   localparam int unsigned OrdersPerWord  = ApbDataWidth / EntryIdWidth;
   localparam int unsigned EntriesPerWord = ApbDataWidth / 8;
 
-  localparam logic [15:0] IdMagic = 16'hBD70;
-
   /* verilator lint_on UNUSEDPARAM */
+
+  // ==========================================================================
+  // Identification
+  // ==========================================================================
+
+  localparam logic [7:0] IdMagic        = 8'hBD;
+  localparam logic [3:0] IdVersionMajor = 4'd1;
+  localparam logic [3:0] IdVersionMinor = 4'd0;
+
+  typedef struct packed {
+    logic [7:0] magic;
+    logic [3:0] major;
+    logic [3:0] minor;
+    logic [7:0] domains;
+    logic [4:0] reserved;
+    logic       droop;
+    logic       progressive;
+    logic       preempt;
+  } id_word_t;
 
   // ==========================================================================
   // Word layouts

@@ -62,9 +62,15 @@
  * ============================================================================ */
 
 /* ID */
-#define BDT_ID_MAGIC_SHIFT          16u
-#define BDT_ID_MAGIC_MASK           0xFFFF0000u
-#define BDT_ID_MAGIC                0xBD70u
+#define BDT_ID_MAGIC_SHIFT          24u
+#define BDT_ID_MAGIC_MASK           0xFF000000u
+#define BDT_ID_MAGIC                0xBDu
+#define BDT_ID_MAJOR_SHIFT          20u
+#define BDT_ID_MAJOR_MASK           0x00F00000u
+#define BDT_ID_MINOR_SHIFT          16u
+#define BDT_ID_MINOR_MASK           0x000F0000u
+#define BDT_VERSION_MAJOR           1u
+#define BDT_VERSION_MINOR           0u
 #define BDT_ID_DOMAINS_SHIFT        8u
 #define BDT_ID_DOMAINS_MASK         0x0000FF00u
 #define BDT_ID_DROOP                (1u << 2)

@@ -47,7 +47,9 @@ package bdt_reg_model_pkg;
   localparam int unsigned ShadowFbBudget  = 12'h1C;
   localparam int unsigned ShadowFbWindow  = 12'h20;
 
-  localparam logic [15:0] IdMagic         = 16'hBD70;
+  localparam logic [7:0]  IdMagic         = 8'hBD;
+  localparam logic [3:0]  IdMajor         = 4'd1;
+  localparam logic [3:0]  IdMinor         = 4'd0;
 
   localparam int unsigned IrqDone         = 0;
   localparam int unsigned IrqRejected     = 1;
@@ -380,7 +382,7 @@ package bdt_reg_model_pkg;
     // ========================================================================
 
     function logic [31:0] id_value();
-      return {IdMagic, 8'(num_domains), 5'd0, droop_en, progressive_en, preempt_en};
+      return {IdMagic, IdMajor, IdMinor, 8'(num_domains), 5'd0, droop_en, progressive_en, preempt_en};
     endfunction
 
     function logic [31:0] shadow_word(input domain_cfg_array_t cfg, input int unsigned d,

@@ -25,8 +25,8 @@ module bdt_netlist_tb;
   localparam int ResetCycles    = 5;
   localparam int CycleLimit     = 2000;
 
-  // MAGIC, four domains and every optional unit built
-  localparam logic [DataWidth-1:0] IdValue    = 32'hBD70_0407;
+  // Magic, release 1.0, four domains and every optional unit built
+  localparam logic [DataWidth-1:0] IdValue    = 32'hBD10_0407;
   localparam logic [AddrWidth-1:0] IdAddr     = 12'h000;
   localparam logic [AddrWidth-1:0] AgingAddr  = 12'h018;
   localparam logic [DataWidth-1:0] AgingReset = 32'd16;

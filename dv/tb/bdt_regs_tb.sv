@@ -419,7 +419,7 @@ module bdt_regs_tb
     word  = int'(address) / 4 * 4;
     value = '0;
     case (word)
-      AddrId: value = {16'hBD70, 8'(NumDomains), 5'b0, DroopEn, ProgressiveEn, PreemptEn};
+      AddrId: value = {8'hBD, 4'd1, 4'd0, 8'(NumDomains), 5'b0, DroopEn, ProgressiveEn, PreemptEn};
       AddrAccessFlag0: for (int unsigned m = 0; m < 32; m++) if (m < NumModules) value[m] = access_flag[m];
       AddrAccessFlag1: for (int unsigned m = 32; m < 64; m++) if (m < NumModules) value[m-32] = access_flag[m];
       AddrHintFlag0: begin

@@ -729,7 +729,8 @@ task automatic test_apb_map();
   stop_random_traffic();
   reset_for(3);
 
-  id = {16'hBD70, 8'(NumDomains), 5'd0, DROOP_EN, PROGRESSIVE_EN, PREEMPT_EN};
+  // Magic 0xBD and release 1.0 above the domain count and the build options
+  id = {8'hBD, 4'd1, 4'd0, 8'(NumDomains), 5'd0, DROOP_EN, PROGRESSIVE_EN, PREEMPT_EN};
   expect_read(RegId, id, "ID");
   expect_read(RegId | 3, id, "ID with address bits 1 and 0 set");
   apb_transfer(1'b1, RegId, 32'hFFFF_FFFF, 4'hF, value, error);
