@@ -152,10 +152,16 @@ module bdt_top
   logic [NUM_MODULES-1:0] idle;
   logic [NUM_MODULES-1:0] chatter;
   logic [NUM_MODULES-1:0] stuck;
-  logic                   stuck_tick;
+
+  // One tick copy for every group of eight monitors
+  localparam int unsigned TickGroup  = 8;
+  localparam int unsigned TickCopies = (NUM_MODULES + TickGroup - 1) / TickGroup;
+
+  logic [TickCopies-1:0] stuck_tick;
 
   bdt_tick #(
-    .WIDTH(StuckTickWidth)
+    .WIDTH (StuckTickWidth),
+    .COPIES(TickCopies)
   ) u_stuck_tick (
     .clk_i (clk_i),
     .rst_ni(rst_ni),
@@ -172,7 +178,7 @@ module bdt_top
       .cfg_i          (module_cfg[m]),
       .chatter_limit_i(global_cfg.chatter_limit),
       .stuck_limit_i  (global_cfg.stuck_limit),
-      .stuck_tick_i   (stuck_tick),
+      .stuck_tick_i   (stuck_tick[m/TickGroup]),
       .flag_clear_i   (access_clear[m]),
       .demand_o       (demand[m]),
       .idle_o         (idle[m]),
