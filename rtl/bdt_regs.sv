@@ -204,6 +204,8 @@ module bdt_regs
   commit_result_t                    result;
   word_t                             shadow_data;
   word_t                             module_data;
+  global_cfg_t                       global_read;
+  droop_cfg_t                        droop_read;
   sub_count_array_t                  sub_shadow;
   irq_t                              irq_status;
   irq_t                              irq_enable;
@@ -245,8 +247,8 @@ module bdt_regs
     .shadow_data_i   (shadow_data),
     .module_data_i   (module_data),
     .sub_count_i     (sub_shadow),
-    .global_cfg_i    (global_cfg_o),
-    .droop_cfg_i     (droop_cfg_o),
+    .global_cfg_i    (global_read),
+    .droop_cfg_i     (droop_read),
     .irq_status_i    (irq_status),
     .irq_enable_i    (irq_enable),
     .access_flags_i  (access_flags),
@@ -281,6 +283,8 @@ module bdt_regs
     .module_cfg_o  (module_cfg_o),
     .global_cfg_o  (global_cfg_o),
     .droop_cfg_o   (droop_cfg_o),
+    .global_read_o (global_read),
+    .droop_read_o  (droop_read),
     .module_data_o (module_data)
   );
 

@@ -32,6 +32,8 @@ module bdt_regs_settings
   output module_cfg_t [NUM_MODULES-1:0] module_cfg_o,
   output global_cfg_t                   global_cfg_o,
   output droop_cfg_t                    droop_cfg_o,
+  output global_cfg_t                   global_read_o,
+  output droop_cfg_t                    droop_read_o,
   output word_t                         module_data_o
 );
 
@@ -112,6 +114,30 @@ module bdt_regs_settings
   assign global_cfg_o = global_cfg_q;
   assign droop_cfg_o  = droop_cfg_q;
 
+  // ==========================================================================
+  // Read copies
+  // ==========================================================================
+
+  // The monitor, aging and droop settings fan out across the whole block, so
+  // the read multiplexer takes copies that load the same next values. The
+  // keep attribute stops synthesis from merging them with the settings.
+  global_cfg_t global_read_q;
+  droop_cfg_t  droop_read_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      global_read_q <= RESET_CONFIG.global_cfg;
+      droop_read_q  <= RESET_CONFIG.droop_cfg;
+    end else begin
+      global_read_q <= global_cfg_d;
+      droop_read_q  <= droop_cfg_d;
+    end
+  end
+
+  assign global_read_o = global_read_q;
+  assign droop_read_o  = droop_read_q;
+
   // Read data of the addressed module
   always_comb begin
     module_data_o = '0;
@@ -128,5 +154,7 @@ module bdt_regs_settings
   `BDT_ASSERT(GlobalChangesOnlyOnWrite, global_cfg_q != $past(global_cfg_q) |-> $past(low_write_i))
   `BDT_ASSERT(DroopChangesOnlyOnWrite,
               droop_cfg_q != $past(droop_cfg_q) |-> $past(low_write_i && DROOP_EN))
+  `BDT_ASSERT(GlobalCopyAgrees, global_read_q == global_cfg_q)
+  `BDT_ASSERT(DroopCopyAgrees, droop_read_q == droop_cfg_q)
 
 endmodule
