@@ -22,19 +22,24 @@ ROOT = Path(__file__).resolve().parent.parent
 # every module and entry is not unrolled into each of its callers. Unrolled,
 # the top-level bench came to a million lines of C++ and over 20 minutes of
 # compile time.
+#
+# With -j alone Verilator joins the model into as many C++ files as compile
+# jobs, each needing 3 GB and recompiled whole after any change. The output
+# is kept in its small files instead, for the compiler cache and to bound
+# the memory of a build. Every build is compiled at -O1, which roughly halves
+# the compile time of the top-level bench against -Os for a slightly slower
+# simulation.
 VERILATOR_ARGS = [
-    "--binary", "--assert", "--timing", "-j", "2",
+    "--binary", "--assert", "--timing", "-j", "2", "--output-groups", "0",
     "--x-assign", "unique", "--x-initial", "unique",
     "--unroll-count", "4",
     "-Wno-fatal", "+incdir+rtl",
+    "-MAKEFLAGS", "OPT_FAST=-O1",
 ]
 
 # Added with --coverage: line and branch points of the RTL, and the points of
-# cover properties and covergroups. The counters make -Os compile slowly, and
-# -O1 roughly halves the compile time of the top-level bench for a slightly
-# slower simulation.
-COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt",
-                 "-MAKEFLAGS", "OPT_FAST=-O1"]
+# cover properties and covergroups.
+COVERAGE_ARGS = ["--coverage-line", "--coverage-user", "dv/coverage.vlt"]
 
 NAME_PATTERN = re.compile(r"^[A-Za-z0-9_][A-Za-z0-9_.-]*$")
 PLUSARG_PATTERN = re.compile(r"^\+\w+=")
@@ -42,6 +47,13 @@ ERROR_PATTERN = re.compile(r"%Error|TEST FAILED|Assertion failed")
 ASSERTION_PATTERN = re.compile(r"\bassertion\b.*\bfailed\b", re.IGNORECASE)
 
 BUILD_TIMEOUT = 3600
+
+# Compiler cache of every Verilator build. Verilator writes the model as many
+# small C++ files, so a build that differs from an earlier one in a few
+# modules (a mutant) recompiles only the files whose text changed. The cache
+# lives in the build folder, so CI needs no home folder.
+CACHE_DIR = ROOT / "build" / "ccache"
+CACHE_SIZE = "20G"
 
 running = set()
 running_lock = threading.Lock()
@@ -131,29 +143,47 @@ def load_known(path):
 # Processes
 # ============================================================================
 
-def run_logged(command, cwd, log_path, timeout):
-    """Run a command with its output in a log; return the exit code or None on time-out."""
+def run_logged(command, cwd, log_path, timeout, usage=None, env=None):
+    """Run a command with its output in a log; return the exit code or None on time-out.
+
+    With a usage dict, its "cpu" entry is raised by the user and system time
+    of the command and every descendant it waited for (compilers, make).
+    """
     log_path.parent.mkdir(parents=True, exist_ok=True)
     with open(log_path, "w") as log:
         log.write("# " + " ".join(shlex.quote(str(part)) for part in command) + "\n")
         log.flush()
         try:
             process = subprocess.Popen(command, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
-                                       stdin=subprocess.DEVNULL, start_new_session=True)
+                                       stdin=subprocess.DEVNULL, start_new_session=True,
+                                       env=env)
         except OSError as error:
             log.write(f"cannot start: {error}\n")
             return 127
         with running_lock:
             running.add(process)
+        expired = threading.Event()
+
+        def expire():
+            expired.set()
+            try:
+                os.killpg(process.pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+
+        # Reaped with wait4 rather than Popen.wait, which gives no resource use
+        timer = threading.Timer(timeout, expire)
+        timer.start()
         try:
-            return process.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
-            return None
+            _, status, resources = os.wait4(process.pid, 0)
+            process.returncode = os.waitstatus_to_exitcode(status)
         finally:
+            timer.cancel()
             with running_lock:
                 running.discard(process)
+        if usage is not None:
+            usage["cpu"] = usage.get("cpu", 0.0) + resources.ru_utime + resources.ru_stime
+        return None if expired.is_set() else process.returncode
 
 
 def kill_running():
@@ -165,23 +195,64 @@ def kill_running():
                 pass
 
 
+def cache_env(stats_log):
+    """Environment of a build whose C++ compiles through ccache, or None without ccache.
+
+    Each compile appends its outcome to stats_log, read back by cache_outcome.
+    """
+    if shutil.which("ccache") is None:
+        return None
+    stats_log.parent.mkdir(parents=True, exist_ok=True)
+    stats_log.unlink(missing_ok=True)
+    # The generated headers are written just before the compile starts, which
+    # ccache would otherwise take as a header changed during the compile.
+    return {**os.environ, "OBJCACHE": "ccache", "CCACHE_DIR": str(CACHE_DIR),
+            "CCACHE_MAXSIZE": CACHE_SIZE, "CCACHE_STATSLOG": str(stats_log),
+            "CCACHE_SLOPPINESS": "pch_defines,time_macros,include_file_mtime,include_file_ctime"}
+
+
+def cache_outcome(stats_log):
+    """(compiled, cached) counts of the C++ files of one build from its ccache stats log."""
+    blocks = []
+    if stats_log.is_file():
+        for line in stats_log.read_text(errors="replace").splitlines():
+            if line.startswith("# "):
+                blocks.append(set())
+            elif blocks:
+                blocks[-1].add(line.strip())
+    cached = sum(1 for counters in blocks
+                 if counters & {"direct_cache_hit", "preprocessed_cache_hit"})
+    return len(blocks) - cached, cached
+
+
+def cache_note(env, stats_log):
+    if env is None:
+        return ", ccache not installed"
+    compiled, cached = cache_outcome(stats_log)
+    return f", {compiled} C++ files compiled and {cached} taken from the cache"
+
+
 def build_bench(name, bench, root, build_dir, log_dir, coverage=False):
     """Build one bench with Verilator; return (binary or None, message)."""
     mdir = build_dir / name
     log_path = log_dir / f"{name}.build.log"
+    stats_log = log_dir / f"{name}.ccache.log"
     if not (root / bench["filelist"]).is_file():
         return None, f"file list {bench['filelist']} is missing"
     command = ["verilator", *VERILATOR_ARGS, *(COVERAGE_ARGS if coverage else []),
                "-f", bench["filelist"], "--top-module", bench["top"], "-Mdir", str(mdir),
                *bench["options"]]
     start = time.time()
-    code = run_logged(command, root, log_path, BUILD_TIMEOUT)
+    usage = {}
+    env = cache_env(stats_log)
+    code = run_logged(command, root, log_path, BUILD_TIMEOUT, usage, env)
     binary = mdir / f"V{bench['top']}"
     if code is None:
         return None, f"build exceeded {BUILD_TIMEOUT} s (log: {relative(log_path)})"
     if code != 0 or not binary.is_file():
         return None, f"build failed with exit code {code} (log: {relative(log_path)})"
-    return binary, f"built in {time.time() - start:.0f} s"
+    return binary, (f"built in {time.time() - start:.0f} s, {usage['cpu']:.0f} s of CPU"
+                    f"{cache_note(env, stats_log)}")
 
 
 def check_log(log_path):
@@ -207,9 +278,11 @@ def run_test(binary, entry, root, log_dir, timeout, coverage_dir=None):
     if coverage_dir is not None:
         command.append(f"+verilator+coverage+file+{coverage_dir / (stem + '.dat')}")
     start = time.time()
-    code = run_logged(command, root, log_path, timeout)
+    usage = {"cpu": 0.0}
+    code = run_logged(command, root, log_path, timeout, usage)
     passed, reason, figures = check_log(log_path)
-    result = {"figures": figures, "log": relative(log_path), "seconds": time.time() - start}
+    result = {"figures": figures, "log": relative(log_path), "seconds": time.time() - start,
+              "cpu": usage["cpu"]}
     if code is None:
         return {**result, "status": "timeout", "reason": f"wall-clock limit of {timeout} s"}
     if code != 0 and not reason:
@@ -256,7 +329,7 @@ def run_all(benches, tests, root, build_dir, log_dir, timeout, build_jobs, test_
                 for entry in (entry for entry in tests if benches[entry["bench"]]["build"] == item):
                     if binary is None:
                         result = {"status": "fail", "reason": f"build {item} failed",
-                                  "figures": [], "log": "", "seconds": 0.0}
+                                  "figures": [], "log": "", "seconds": 0.0, "cpu": 0.0}
                         results.append((entry, result))
                         report(entry, result)
                     else:
@@ -266,8 +339,8 @@ def run_all(benches, tests, root, build_dir, log_dir, timeout, build_jobs, test_
 
 
 def write_results(path, results, coverage_dir):
-    """One row per test: bench, test, seed, status, seconds and coverage data file."""
-    rows = ["# bench\ttest\tseed\tstatus\tseconds\tcoverage"]
+    """One row per test: bench, test, seed, status, seconds, coverage data file, CPU seconds."""
+    rows = ["# bench\ttest\tseed\tstatus\tseconds\tcoverage\tcpu"]
     for entry, result in sorted(results, key=lambda item: (item[0]["bench"], item[0]["test"],
                                                            item[0]["seed"])):
         data = "-"
@@ -275,7 +348,8 @@ def write_results(path, results, coverage_dir):
             candidate = coverage_dir / f"{entry['bench']}.{entry['test']}.{entry['seed']}.dat"
             data = candidate.name if candidate.is_file() else "-"
         rows.append("\t".join([entry["bench"], entry["test"], str(entry["seed"]),
-                               result["status"], f"{result['seconds']:.1f}", data]))
+                               result["status"], f"{result['seconds']:.1f}", data,
+                               f"{result['cpu']:.1f}"]))
     path.parent.mkdir(parents=True, exist_ok=True)
     path.write_text("\n".join(rows) + "\n")
 
@@ -348,7 +422,7 @@ def main():
                 detail += f"  (log: {result['log']})"
             if result["figures"]:
                 detail += "  " + "; ".join(result["figures"])
-        columns.append(f"{result['seconds']:.0f} s")
+        columns.append(f"{result['seconds']:.0f} s ({result['cpu']:.0f} s CPU)")
         print(f"{label:<10}  {'  '.join(columns)}  {detail}".rstrip(), flush=True)
 
     try:
