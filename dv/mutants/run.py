@@ -4,7 +4,8 @@
 # ============================================================================
 
 import argparse
-import hashlib
+import heapq
+import itertools
 import json
 import os
 import re
@@ -13,7 +14,6 @@ import subprocess
 import sys
 import threading
 import time
-from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent.parent))
@@ -127,124 +127,50 @@ def apply_mutant(row, copy):
 # Builds
 # ============================================================================
 
-runtime_lock = threading.Lock()
+def build_bench(name, bench, root, build_dir, log_dir):
+    """Build one bench as the regression does; return (binary or None, message).
 
-
-def global_objects(mdir, top):
-    """Object files of the Verilator run-time library named by the generated makefile."""
-    text = (mdir / f"V{top}_classes.mk").read_text()
-    names = []
-    for block in re.findall(r"^VM_GLOBAL_(?:FAST|SLOW) \+= \\\n((?:  \S+ \\\n)*)", text, re.M):
-        names += re.findall(r"^  (\S+) \\$", block, re.M)
-    return [f"{name}.o" for name in names]
-
-
-def runtime_key(mdir, top, objects):
-    """Hash of the exact commands that compile the run-time library for this build."""
-    dry = subprocess.run(["make", "-n", "-B", "-f", f"V{top}.mk", *objects], cwd=mdir,
-                         capture_output=True, text=True, check=False)
-    commands = [line for line in dry.stdout.splitlines() if line.startswith(("c++", "g++"))]
-    if dry.returncode != 0 or len(commands) != len(objects):
-        return None
-    return hashlib.sha256("\n".join(commands).encode()).hexdigest()[:16]
-
-
-def runtime_fresh(shared):
-    """True when no source named in the stored dependency files is newer than its object."""
-    for depend in shared.glob("*.d"):
-        target = shared / depend.name.replace(".d", ".o")
-        if not target.is_file():
-            return False
-        text = depend.read_text().replace("\\\n", " ")
-        sources = text.partition(":")[2].split()
-        if any(not Path(source).is_file() or Path(source).stat().st_mtime > target.stat().st_mtime
-               for source in sources):
-            return False
-    return any(shared.glob("*.d"))
-
-
-def build_bench(name, bench, root, build_dir, log_dir, runtime):
-    """Verilate and compile one bench; return (binary or None, message).
-
-    The arguments are those of the regression, with the compile step run
-    separately so that the Verilator run-time library (verilated.cpp and its
-    companions) can be taken from an earlier build with the same compile
-    commands. The library does not include the design, so no fault reaches
-    it; everything generated from the design is compiled afresh.
+    The C++ goes through the compiler cache, which is keyed on the text of
+    each file, so a mutant build compiles afresh every file whose generated
+    code the fault changed and takes the rest from the baseline build.
     """
-    mdir = build_dir / name
-    log_path = log_dir / f"{name}.build.log"
-    make_log = log_dir / f"{name}.make.log"
-    if not (root / bench["filelist"]).is_file():
-        return None, f"file list {bench['filelist']} is missing"
-    arguments = [argument for argument in run_tests.VERILATOR_ARGS if argument != "--binary"]
-    command = ["verilator", "--main", "--exe", *arguments, "-f", bench["filelist"],
-               "--top-module", bench["top"], "-Mdir", str(mdir), *bench["options"]]
-    start = time.time()
-    code = run_tests.run_logged(command, root, log_path, run_tests.BUILD_TIMEOUT)
-    if code is None:
-        return None, f"Verilator exceeded {run_tests.BUILD_TIMEOUT} s (log: {run_tests.relative(log_path)})"
-    if code != 0:
-        return None, f"Verilator failed with exit code {code} (log: {run_tests.relative(log_path)})"
-
-    objects = global_objects(mdir, bench["top"])
-    key = runtime_key(mdir, bench["top"], objects) if objects else None
-    shared = runtime / key if key else None
-    reused = False
-    if shared and shared.is_dir() and runtime_fresh(shared):
-        now = time.time()
-        for item in shared.iterdir():
-            shutil.copy2(item, mdir / item.name)
-            os.utime(mdir / item.name, (now, now))
-        reused = True
-
-    code = run_tests.run_logged(["make", "-C", str(mdir), "-f", f"V{bench['top']}.mk", "-j", "2"],
-                                root, make_log, run_tests.BUILD_TIMEOUT)
-    binary = mdir / f"V{bench['top']}"
-    if code is None:
-        return None, f"compile exceeded {run_tests.BUILD_TIMEOUT} s (log: {run_tests.relative(make_log)})"
-    if code != 0 or not binary.is_file():
-        return None, f"compile failed with exit code {code} (log: {run_tests.relative(make_log)})"
-
-    if shared and not reused:
-        with runtime_lock:
-            if not (shared.is_dir() and runtime_fresh(shared)):
-                shutil.rmtree(shared, ignore_errors=True)
-                staging = runtime / f"{key}.staging"
-                shutil.rmtree(staging, ignore_errors=True)
-                staging.mkdir(parents=True)
-                for item in objects:
-                    shutil.copy2(mdir / item, staging / item)
-                    depend = mdir / item.replace(".o", ".d")
-                    if depend.is_file():
-                        shutil.copy2(depend, staging / depend.name)
-                staging.rename(shared)
-    note = ", run-time library reused" if reused else ""
-    return binary, f"built in {time.time() - start:.0f} s{note}"
+    binary, message = run_tests.build_bench(name, bench, root, build_dir, log_dir)
+    if binary is None:
+        return binary, message
+    compiled, _ = run_tests.cache_outcome(log_dir / f"{name}.ccache.log")
+    if shutil.which("ccache") and compiled == 0:
+        message += " (the generated C++ equals a cached build's)"
+    return binary, message
 
 
 # ============================================================================
 # Tests and proofs
 # ============================================================================
 
-def run_tests_of(root, benches, tests, build_dir, runtime, timeout):
-    """Build one bench and run tests; return build error or None, and the results."""
+def run_tests_of(root, benches, tests, build_dir, timeout, on_built=None):
+    """Build one bench and run tests; return build error or None, the build note and results."""
     name = tests[0]["bench"]
     log_dir = build_dir / "logs"
-    binary, message = build_bench(name, benches[name], root, build_dir, log_dir, runtime)
+    binary, message = build_bench(name, benches[name], root, build_dir, log_dir)
+    if on_built is not None:
+        on_built()
     if binary is None:
-        return message, []
-    return None, [run_tests.run_test(binary, entry, root, log_dir, timeout) for entry in tests]
+        return message, message, []
+    return None, message, [run_tests.run_test(binary, entry, root, log_dir, timeout)
+                           for entry in tests]
 
 
-def baseline(bench, rows, work, timeout):
-    """Run the catching tests of one bench on the unchanged design; map test to error or None."""
+def baseline(bench, rows, work, timeout, on_built=None):
+    """Run the catching tests of one bench on the unchanged design; map test to error or None.
+
+    on_built is called once the bench is built, before its tests run.
+    """
     chosen = {row["test"]: select_tests(ROOT, row) for row in rows}
     benches = next(iter(chosen.values()))[0]
     entries = {(entry["test"], entry["seed"]): entry
                for _, tests in chosen.values() for entry in tests}
-    error, results = run_tests_of(ROOT, benches, list(entries.values()),
-                                  work / "baseline" / bench, work / "runtime", timeout)
+    error, _, results = run_tests_of(ROOT, benches, list(entries.values()),
+                                     work / "baseline" / bench, timeout, on_built)
     outcome = dict(zip(entries, results))
     errors = {}
     for test, (_, tests) in chosen.items():
@@ -296,13 +222,13 @@ def run_mutant(row, work, timeout):
         benches, tests = select_tests(copy, row)
     except (TableError, run_tests.ListError) as error:
         return "LINE GONE", str(error)
-    error, results = run_tests_of(copy, benches, tests, copy / "obj", work / "runtime", timeout)
+    error, built, results = run_tests_of(copy, benches, tests, copy / "obj", timeout)
     shutil.rmtree(copy / "obj" / row["bench"], ignore_errors=True)
     failed = [result for result in results if result["status"] == "fail"]
     if error:
         status, detail = "BUILD ERROR", error
     elif failed:
-        status, detail = "KILLED", f"{failed[0]['reason']} ({failed[0]['log']})"
+        status, detail = "KILLED", f"{failed[0]['reason']} ({failed[0]['log']}); {built}"
     elif any(result["status"] == "timeout" for result in results):
         status, detail = "TIMEOUT", "wall-clock limit reached"
     elif row["waived"]:
@@ -316,45 +242,84 @@ def run_mutant(row, work, timeout):
 # Schedule
 # ============================================================================
 
-def load_times(path):
-    try:
-        return json.loads(path.read_text())
-    except (OSError, ValueError):
-        return {}
-
-
 def run_all(rows, work, timeout, jobs):
-    """Run baselines and mutants in one pool, longest first by the last run's times."""
+    """Run baselines, proofs and mutants on a pool of jobs; return one outcome per row.
+
+    The mutants of a bench start once its baseline is built, so that their
+    builds find the unchanged files in the compiler cache. Work of the benches
+    with the most mutants goes first, because their chains are the longest,
+    and a proof ranks as a bench of EQY_JOBS mutants.
+    """
     groups = {}
     for row in rows:
         if "bench" in row:
-            groups.setdefault(row["bench"], {})[row["test"]] = row
-    last = load_times(work / "times.json")
-    tasks = [("baseline", bench, group) for bench, group in groups.items()]
-    tasks += [("mutant", row["id"], row) for row in rows]
-    # Without a last run, proofs go first because they are the longest items.
-    def rank(task):
-        proof = task[0] == "mutant" and task[2]["eqy"] is not None
-        return (-last.get(f"{task[0]}:{task[1]}", 0), 0 if proof else 1)
+            groups.setdefault(row["bench"], []).append(row)
+    weight = {bench: len(members) for bench, members in groups.items()}
 
-    tasks.sort(key=rank)
-
+    ready = []
+    order = itertools.count()
+    waiting = {bench: [] for bench in groups}
+    results = {}
     times = {}
-    lock = threading.Lock()
+    errors = []
+    state = {"left": 0}
+    condition = threading.Condition()
 
-    def one(task):
-        kind, key, item = task
+    def push(rank, kind, key, item):
+        # Called with the condition held
+        heapq.heappush(ready, (-rank, next(order), kind, key, item))
+        state["left"] += 1
+        condition.notify()
+
+    def release(bench):
+        with condition:
+            for row in waiting.pop(bench, []):
+                push(weight[bench], "mutant", row["id"], row)
+
+    def one(kind, key, item):
         start = time.time()
         if kind == "baseline":
-            result = baseline(key, list(item.values()), work, timeout)
+            result = baseline(key, item, work, timeout, lambda: release(key))
         else:
             result = run_mutant(item, work, timeout)
-        with lock:
-            times[f"{kind}:{key}"] = round(time.time() - start, 1)
-        return result
+        return result, round(time.time() - start, 1)
 
-    with ThreadPoolExecutor(jobs) as pool:
-        results = dict(zip([(kind, key) for kind, key, _ in tasks], pool.map(one, tasks)))
+    def worker():
+        while True:
+            with condition:
+                while not ready and state["left"]:
+                    condition.wait()
+                if not ready:
+                    return
+                _, _, kind, key, item = heapq.heappop(ready)
+            try:
+                result, seconds = one(kind, key, item)
+            except Exception as error:
+                result, seconds = None, 0.0
+                errors.append(error)
+            if kind == "baseline":
+                release(key)
+            with condition:
+                results[(kind, key)] = result
+                times[f"{kind}:{key}"] = seconds
+                state["left"] -= 1
+                condition.notify_all()
+
+    with condition:
+        for bench, members in groups.items():
+            push(weight[bench], "baseline", bench, members)
+        for row in rows:
+            if "bench" in row:
+                waiting[row["bench"]].append(row)
+            else:
+                push(EQY_JOBS if row["eqy"] else 0, "mutant", row["id"], row)
+    threads = [threading.Thread(target=worker) for _ in range(jobs)]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+    if errors:
+        raise errors[0]
     (work / "times.json").write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
 
     clean = {}
