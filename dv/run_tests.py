@@ -311,31 +311,45 @@ def run_all(benches, tests, root, build_dir, log_dir, timeout, build_jobs, test_
         waiting = {builders.submit(build_bench, name, benches[name], root, build_dir, log_dir,
                                    coverage): ("build", name)
                    for name in needed}
-        while waiting:
-            done, _ = wait(waiting, return_when=FIRST_COMPLETED)
-            for future in done:
-                kind, item = waiting.pop(future)
-                if kind == "test":
-                    result = future.result()
-                    results.append((item, result))
-                    report(item, result)
-                    continue
-                binary, message = future.result()
-                shared = sorted({entry["bench"] for entry in tests
-                                 if benches[entry["bench"]]["build"] == item} - {item})
-                if shared:
-                    message += f", shared by {', '.join(shared)}"
-                print(f"BUILD {'OK  ' if binary else 'FAIL'}  {item}  {message}", flush=True)
-                for entry in (entry for entry in tests if benches[entry["bench"]]["build"] == item):
-                    if binary is None:
-                        result = {"status": "fail", "reason": f"build {item} failed",
-                                  "figures": [], "log": "", "seconds": 0.0, "cpu": 0.0}
-                        results.append((entry, result))
-                        report(entry, result)
-                    else:
-                        waiting[runners.submit(run_test, binary, entry, root, log_dir,
-                                               timeout, coverage_dir)] = ("test", entry)
+        try:
+            wait_all(benches, tests, waiting, builders, runners, results, root, log_dir, timeout,
+                     report, coverage_dir)
+        except KeyboardInterrupt:
+            # Leaving the pools waits for their threads, so stop what runs first
+            for pool in (builders, runners):
+                pool.shutdown(wait=False, cancel_futures=True)
+            kill_running()
+            raise
     return results
+
+
+def wait_all(benches, tests, waiting, builders, runners, results, root, log_dir, timeout, report,
+             coverage_dir):
+    """Collect builds and tests as they end, starting the tests of each finished build."""
+    while waiting:
+        done, _ = wait(waiting, return_when=FIRST_COMPLETED)
+        for future in done:
+            kind, item = waiting.pop(future)
+            if kind == "test":
+                result = future.result()
+                results.append((item, result))
+                report(item, result)
+                continue
+            binary, message = future.result()
+            shared = sorted({entry["bench"] for entry in tests
+                             if benches[entry["bench"]]["build"] == item} - {item})
+            if shared:
+                message += f", shared by {', '.join(shared)}"
+            print(f"BUILD {'OK  ' if binary else 'FAIL'}  {item}  {message}", flush=True)
+            for entry in (entry for entry in tests if benches[entry["bench"]]["build"] == item):
+                if binary is None:
+                    result = {"status": "fail", "reason": f"build {item} failed",
+                              "figures": [], "log": "", "seconds": 0.0, "cpu": 0.0}
+                    results.append((entry, result))
+                    report(entry, result)
+                else:
+                    waiting[runners.submit(run_test, binary, entry, root, log_dir,
+                                           timeout, coverage_dir)] = ("test", entry)
 
 
 def write_results(path, results, coverage_dir):
