@@ -94,7 +94,9 @@ CI (`.ci/run`) runs the test command with `COVERAGE=1`, then
 The top-level benches `top`, `top_cfg`, `top_droop` and `top_prog` share one
 build, as do `top_reduced` and `top_prog_reduced`. The test picks the
 configuration with `+setup=` and writes it through the APB slave after
-reset. Every bench is built with `--unroll-count 4`. The power-virus test
+reset. Every bench is built with `--unroll-count 4` and compiled at `-O1`
+through ccache, whose cache is kept in `build/ccache`, so a mutant build
+compiles again only the C++ files that its fault changed. The power-virus test
 runs the package-and-die model `dv/model/bdt_rlc.py`, which needs SciPy;
 `.ci/run` installs the pinned version (1.17.1).
 
