@@ -30,7 +30,7 @@ ROOT = Path(__file__).resolve().parent.parent
 # the compile time of the top-level bench against -Os for a slightly slower
 # simulation.
 VERILATOR_ARGS = [
-    "--binary", "--assert", "--timing", "-j", "2", "--output-groups", "0",
+    "--binary", "--assert", "--timing", "--output-groups", "0",
     "--x-assign", "unique", "--x-initial", "unique",
     "--unroll-count", "4",
     "-Wno-fatal", "+incdir+rtl",
@@ -229,17 +229,18 @@ def cache_note(env, stats_log):
     if env is None:
         return ", ccache not installed"
     compiled, cached = cache_outcome(stats_log)
-    return f", {compiled} C++ files compiled and {cached} taken from the cache"
+    files = "C++ file" if compiled == 1 else "C++ files"
+    return f", {compiled} {files} compiled and {cached} taken from the cache"
 
 
-def build_bench(name, bench, root, build_dir, log_dir, coverage=False):
-    """Build one bench with Verilator; return (binary or None, message)."""
+def build_bench(name, bench, root, build_dir, log_dir, coverage=False, jobs=2):
+    """Build one bench with Verilator and jobs compile jobs; return (binary or None, message)."""
     mdir = build_dir / name
     log_path = log_dir / f"{name}.build.log"
     stats_log = log_dir / f"{name}.ccache.log"
     if not (root / bench["filelist"]).is_file():
         return None, f"file list {bench['filelist']} is missing"
-    command = ["verilator", *VERILATOR_ARGS, *(COVERAGE_ARGS if coverage else []),
+    command = ["verilator", *VERILATOR_ARGS, "-j", str(jobs), *(COVERAGE_ARGS if coverage else []),
                "-f", bench["filelist"], "--top-module", bench["top"], "-Mdir", str(mdir),
                *bench["options"]]
     start = time.time()

@@ -127,14 +127,14 @@ def apply_mutant(row, copy):
 # Builds
 # ============================================================================
 
-def build_bench(name, bench, root, build_dir, log_dir):
+def build_bench(name, bench, root, build_dir, log_dir, jobs):
     """Build one bench as the regression does; return (binary or None, message).
 
     The C++ goes through the compiler cache, which is keyed on the text of
     each file, so a mutant build compiles afresh every file whose generated
     code the fault changed and takes the rest from the baseline build.
     """
-    binary, message = run_tests.build_bench(name, bench, root, build_dir, log_dir)
+    binary, message = run_tests.build_bench(name, bench, root, build_dir, log_dir, jobs=jobs)
     if binary is None:
         return binary, message
     compiled, _ = run_tests.cache_outcome(log_dir / f"{name}.ccache.log")
@@ -148,10 +148,16 @@ def build_bench(name, bench, root, build_dir, log_dir):
 # ============================================================================
 
 def run_tests_of(root, benches, tests, build_dir, timeout, on_built=None):
-    """Build one bench and run tests; return build error or None, the build note and results."""
+    """Build one bench and run tests; return build error or None, the build note and results.
+
+    A baseline (on_built given) compiles the whole model with two jobs. A
+    mutant takes most files from the cache, so one job is enough and a pool
+    of as many mutants as cores does not overload the machine.
+    """
     name = tests[0]["bench"]
     log_dir = build_dir / "logs"
-    binary, message = build_bench(name, benches[name], root, build_dir, log_dir)
+    jobs = 2 if on_built is not None else 1
+    binary, message = build_bench(name, benches[name], root, build_dir, log_dir, jobs)
     if on_built is not None:
         on_built()
     if binary is None:
