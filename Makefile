@@ -184,7 +184,8 @@ check-flow:
 # Mutants
 # ============================================================================
 
-# Each job builds with two threads, so four jobs fill eight cores.
+# A baseline compiles with two jobs and a mutant with one, taking its
+# unchanged files from the compiler cache, so CI runs a mutant per core.
 MUTANT_JOBS ?= 4
 MUTANT_ARGS ?=
 
