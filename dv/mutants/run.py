@@ -10,7 +10,6 @@ import json
 import os
 import re
 import shutil
-import subprocess
 import sys
 import threading
 import time
@@ -201,9 +200,10 @@ def run_eqy(row, copy):
     config.parent.mkdir(parents=True, exist_ok=True)
     config.write_text(text)
     log = copy / "eqy" / "eqy.log"
+    usage = {"cpu": 0.0}
     code = run_tests.run_logged(["eqy", "-f", "-j", str(EQY_JOBS), "-d", "work", config.name],
-                                config.parent, log, EQY_TIMEOUT)
-    where = run_tests.relative(log)
+                                config.parent, log, EQY_TIMEOUT, usage)
+    where = f"{run_tests.relative(log)}, {usage['cpu']:.0f} s of CPU"
     if code is None:
         return "NO PROOF", f"eqy exceeded {EQY_TIMEOUT} s ({where})"
     outcome = re.findall(r"DONE \((\w+), rc=\d+\)", log.read_text(errors="replace"))
