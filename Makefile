@@ -143,7 +143,7 @@ PNR_MAKE   = TMPDIR=/tmp $(MAKE) --no-print-directory -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES) \
   LAYOUT=1 BUILD=$(PNR_BUILD) $(UNIT:%=DESIGN_NAME=%)
 
-.PHONY: pnr pnr-report gate
+.PHONY: pnr pnr-report gate gate-rtl
 
 pnr: check-flow
 	$(PNR_MAKE) finish
@@ -168,12 +168,25 @@ GATE_DIR     := $(BUILD)/gate
 gate: check-flow
 	@mkdir -p $(GATE_DIR)
 	$(if $(GATE_NETLIST),,$(PNR_MAKE) synth)
+	@start=$$(date +%s); \
 	iverilog -g2012 -o $(GATE_DIR)/netlist.vvp -s bdt_netlist_tb -f dv/tb_netlist.f \
 	  $(or $(GATE_NETLIST),$(PNR_WORK)/results/asap7/bdt_layout_top/base/1_2_yosys.v) \
 	  $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v 2> $(GATE_DIR)/compile.log \
-	  || { cat $(GATE_DIR)/compile.log; exit 1; }
-	vvp -n $(GATE_DIR)/netlist.vvp | tee $(GATE_DIR)/netlist.log
+	  || { cat $(GATE_DIR)/compile.log; exit 1; }; \
+	compiled=$$(date +%s); \
+	vvp -n $(GATE_DIR)/netlist.vvp | tee $(GATE_DIR)/netlist.log; \
+	echo "gate: compile $$((compiled - start)) s, run $$(($$(date +%s) - compiled)) s"
 	@grep -q '^netlist: 1 passed, 0 failed$$' $(GATE_DIR)/netlist.log
+
+# The same testbench on the RTL of bdt_layout_top in Verilator
+gate-rtl:
+	@mkdir -p $(GATE_DIR)
+	verilator --binary --timing -j 2 -Wno-fatal -Wno-lint -Wno-style --unroll-count 4 \
+	  +incdir+$(INCDIR) -f $(FILELIST) syn/bdt_layout_top.sv -f dv/tb_netlist.f \
+	  --top-module bdt_netlist_tb -Mdir $(GATE_DIR)/rtl > $(GATE_DIR)/rtl_build.log 2>&1 \
+	  || { tail -40 $(GATE_DIR)/rtl_build.log; exit 1; }
+	$(GATE_DIR)/rtl/Vbdt_netlist_tb | tee $(GATE_DIR)/rtl.log
+	@grep -q '^netlist: 1 passed, 0 failed$$' $(GATE_DIR)/rtl.log
 
 .PHONY: check-flow
 check-flow:

@@ -89,7 +89,7 @@ CI (`.ci/run`) runs the test command with `COVERAGE=1`, then
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on its own copy, against its catching test or eqy proof |
 | `make synth` | OpenROAD flow synthesis of the full size on ASAP7, hierarchical, with cells and area per unit and the worst setup path of each pipeline group at the slow corner; `UNIT=<module>` synthesizes one module alone; outside CI |
 | `make pnr` | the stock flow on the layout size, unit by unit with `UNIT=<module>` (see below), then `syn/pnr_report.py` for routing, DRC and setup, hold, recovery and removal at the WC and BC corners; outside CI |
-| `make gate` | the synthesized netlist of the layout size in Icarus from unknown register values, against `dv/tb/bdt_netlist_tb.sv`; outside CI |
+| `make gate` | one top-level test (`dv/tb/bdt_netlist_tb.sv`) on the synthesized netlist of the layout size in Icarus, with every register starting unknown and every output bit checked for a known value in every cycle from reset; `make gate-rtl` runs it on the RTL in Verilator; outside CI |
 
 The top-level benches `top`, `top_cfg`, `top_droop` and `top_prog` share one
 build, as do `top_reduced` and `top_prog_reduced`. The test picks the
