@@ -324,8 +324,8 @@ module bdt_netlist_tb;
       unknown_cycles++;
       if (first_unknown < 0) first_unknown = cycle;
       if (unknown_cycles <= ReportLimit) begin
-        $display("FAIL cycle %0d: unknown output%s%s", cycle, in_reset ? " in reset:" : ":",
-                 missing);
+        if (in_reset) $display("FAIL cycle %0d: unknown output in reset:%s", cycle, missing);
+        else $display("FAIL cycle %0d: unknown output:%s", cycle, missing);
       end
     end
     if (in_reset) begin
