@@ -32,3 +32,5 @@ bdt_formal_gates.sv
 bdt_formal_queue.sv
 bdt_formal_avail.sv
 bdt_formal_regs.sv
+bdt_formal_latency.sv
+bdt_formal_urgent.sv

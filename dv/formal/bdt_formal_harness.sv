@@ -46,8 +46,11 @@ module bdt_formal_harness
   localparam int unsigned PropRequests  = 4;
   localparam int unsigned PropLatency   = 5;
   localparam int unsigned PropStep      = 6;
+  localparam int unsigned PropProtocol  = 7;
 
-  localparam bit LatencyClass = PROPERTY == PropLatency;
+  // The protocol task runs in the latency class with fallback free, the
+  // class of bdt_formal_latency.
+  localparam bit LatencyClass = PROPERTY == PropLatency || PROPERTY == PropProtocol;
 
   // ==========================================================================
   // Progressive row
@@ -306,7 +309,7 @@ module bdt_formal_harness
   assign idle   = (LatencyClass ? idle_i & ~quiet   : idle_i) & {NumModules{!Directed}};
   assign hint   = (LatencyClass ? hint_i & ~quiet   : hint_i) & {NumModules{!Directed}};
   assign freeze   = LatencyClass ? '0 : freeze_i;
-  assign fallback = LatencyClass ? '0 : fallback_i;
+  assign fallback = (PROPERTY == PropLatency) ? '0 : fallback_i;
 
   // ==========================================================================
   // Configuration
@@ -590,6 +593,56 @@ module bdt_formal_harness
   end
 
   // ==========================================================================
+  // Request protocol of the latency class
+  // ==========================================================================
+
+  // The rules that bdt_formal_latency assumes in place of the gating state
+  // machines. A module makes one request, or one per step of the
+  // progressive walk, and a request that appears while its module is in
+  // flight is the one of a bypass wake and does not count.
+  localparam int unsigned CountWidth = 2;
+
+  logic [NumModules-1:0][CountWidth-1:0] protocol_count_q;
+  logic [NumModules-1:0]                 protocol_off_q;
+  logic [NumModules-1:0][CountWidth-1:0] quota;
+  logic [NumModules-1:0]                 counted;
+  logic [NumModules-1:0][4:0]            protocol_ok;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      quota[m]   = Progressive[m] ? CountWidth'(ProgCount) : CountWidth'(1);
+      counted[m] = req[m].valid && !req_q[m].valid && !in_flight[m];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      protocol_count_q <= '0;
+      protocol_off_q   <= '1;
+    end else begin
+      for (int unsigned m = 0; m < NumModules; m++) begin
+        if (counted[m] && protocol_count_q[m] != '1) begin
+          protocol_count_q[m] <= protocol_count_q[m] + 1'b1;
+        end
+        if (grant[m]) protocol_off_q[m] <= !grant_on[m];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      protocol_ok[m][0] = !(req_q[m].valid && !grant_q[m])
+                       || (req[m].valid && req[m].dir == req_q[m].dir);
+      protocol_ok[m][1] = !grant_q[m] || !req[m].valid;
+      protocol_ok[m][2] = !counted[m] || protocol_count_q[m] < quota[m];
+      protocol_ok[m][3] = !req[m].valid || Progressive[m]
+                       || ((req[m].dir == DirOn) == protocol_off_q[m]);
+      protocol_ok[m][4] = module_off[m] == protocol_off_q[m]
+                       || (Progressive[m] && protocol_count_q[m] != '0);
+    end
+  end
+
+  // ==========================================================================
   // Property checks
   // ==========================================================================
 
@@ -704,6 +757,9 @@ module bdt_formal_harness
         end
         for (int unsigned i = 0; i < 8; i++) begin
           if (PROPERTY == PropRequests && REQUESTS[i]) assert (requests_ok[m][i]);
+        end
+        for (int unsigned i = 0; i < 5; i++) begin
+          if (PROPERTY == PropProtocol) assert (protocol_ok[m][i]);
         end
       end
     end
