@@ -56,6 +56,10 @@ latency             p5        long
 latency_case        p5        long
 latency_pair        p5        long
 aging_limit         p5        cover
+latency_protocol    protocol  pdr
+latency_urgent      urgent    kind_bw
+latency_bound       bound     kind_two
+latency_zero        zero      long
 cover_safety        cover     hcov
 cover_latency       cover     hcov
 b2_first            b2        long
@@ -78,6 +82,7 @@ kind_two: mode prove
 kind_two: depth 2
 long: mode bmc
 long: depth 61
+latency_zero: depth 58
 cover: mode cover
 cover_safety: depth 30
 cover_latency: depth 30
@@ -135,6 +140,10 @@ budget_scan_certain: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt
 budget_scan_shared: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=9 -G CASE=1
 budget_scan_none:   read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=9 -G CASE=2
 budget_scan_urgent: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=9 -G CASE=3
+latency_protocol:   read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=7
+latency_urgent:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_urgent
+latency_bound:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_latency -G AGING_MAX=39 -G RESTATED=1 -G INVARIANTS=1 -G SCAN_LEMMA=1
+latency_zero:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_latency -G AGING_MIN=0 -G AGING_MAX=0 -G ZERO_CASE=1 -G PROGRESSIVE=0 -G FALLBACK=0
 budget_order:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=3
 budget_engine:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=0
 budget:             read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=1 -G ASSUME_EDGES=1 -G ASSUME_STEP=1 -G ASSUME_ENGINE=1
@@ -164,11 +173,17 @@ gates:              prep -top bdt_formal_gates
 avail:              prep -top bdt_formal_avail
 regs:               prep -top bdt_formal_regs
 b2:                 prep -top bdt_formal_b2
+protocol:           prep -top bdt_formal_harness
+urgent:             prep -top bdt_formal_urgent
+bound:              prep -top bdt_formal_latency
+zero:               prep -top bdt_formal_latency
 budget:             prep -top bdt_formal_harness
 requests:           prep -top bdt_formal_harness
 step:               prep -top bdt_formal_harness
 p5:                 prep -top bdt_formal_harness
 hcov:               prep -top bdt_formal_harness
+latency_bound:      flatten
+latency_bound:      cutpoint -noscopeinfo w:*u_queue.accept_d
 budget_engine:      flatten
 budget_engine:      cutpoint -noscopeinfo w:*u_scan.slot_over w:*u_scan.urgent_pass
 budget_first:       flatten
@@ -218,3 +233,5 @@ bdt_formal_gates.sv
 bdt_formal_queue.sv
 bdt_formal_avail.sv
 bdt_formal_regs.sv
+bdt_formal_latency.sv
+bdt_formal_urgent.sv

@@ -13,6 +13,7 @@ module bdt_formal_latency
   parameter bit          FALLBACK    = 1'b1,
   parameter bit          UNIT        = 1'b0,
   parameter bit          CHAIN_CASE  = 1'b0,
+  parameter bit          ZERO_CASE   = 1'b0,
   parameter bit          RESTATED    = 1'b0,
   parameter bit          INVARIANTS  = 1'b0,
   parameter bit          SCAN_LEMMA  = 1'b0,
@@ -80,6 +81,43 @@ module bdt_formal_latency
 
   localparam formal_domain_cfg_t ChainCaseCfg = chain_case_cfg();
 
+  // Zero-threshold case: every budget is 1 and every weight 1, except the
+  // entries of modules 7 and 9 in domain 2, which weigh 0. Every entry is
+  // enabled, and the queue orders are the ones below.
+  localparam int unsigned ZeroOrder [NumDomains][NumEntries] = '{
+    '{2, 0, 1, 3, 4, 5},
+    '{4, 0, 5, 1, 3, 2},
+    '{1, 5, 0, 4, 3, 2},
+    '{3, 4, 0, 5, 1, 2}
+  };
+
+  function automatic formal_domain_cfg_t zero_case_cfg();
+    formal_domain_cfg_t cfg;
+    module_id_t         id;
+    cfg = '0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      cfg[d].normal   = '{up: 8'd1, down: 8'd1, window_up: 10'd1, window_down: 10'd1};
+      cfg[d].fallback = cfg[d].normal;
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        id                     = FormalFloorplan[d][e].module_id;
+        cfg[d].order[e]        = entry_id_t'(ZeroOrder[d][e]);
+        cfg[d].entry[e].enable = FormalFloorplan[d][e].valid;
+        if (FormalFloorplan[d][e].valid
+            && !(d == 2 && id inside {module_id_t'(7), module_id_t'(9)})) begin
+          cfg[d].entry[e].weight = weight_t'(1);
+        end
+      end
+    end
+    return cfg;
+  endfunction
+
+  localparam formal_domain_cfg_t ZeroCaseCfg = zero_case_cfg();
+
+  // Cycle after reset in which each module of the zero-threshold case
+  // registers its request. Modules 1, 5 and 7 are left to the solver.
+  localparam int unsigned ZeroCycle [NumModules] = '{2, 0, 5, 4, 3, 0, 5, 0, 2, 2, 4};
+  localparam logic [NumModules-1:0] ZeroFree = NumModules'(11'b000_1010_0010);
+
   // Reset values of the scan-order copies: identity orders with every entry
   // enabled
   function automatic domain_cfg_array_t reset_domain_cfg();
@@ -119,7 +157,9 @@ module bdt_formal_latency
 
   // A fixed case or a single threshold is a constant, so the solver sees
   // no configuration arithmetic for it.
-  assign domain_cfg      = CHAIN_CASE ? ChainCaseCfg : domain_cfg_free;
+  assign domain_cfg      = CHAIN_CASE ? ChainCaseCfg
+                         : ZERO_CASE  ? ZeroCaseCfg
+                         :              domain_cfg_free;
   assign aging_threshold = (AGING_MIN == AGING_MAX) ? age_t'(AGING_MIN) : aging_threshold_free;
 
   always @(posedge clk_i) begin
@@ -370,6 +410,23 @@ module bdt_formal_latency
     if (rst_n && RESTATED) begin
       for (int unsigned m = 0; m < NumModules; m++) begin
         if (reaching[m]) assume (slot_bound[m] <= 8'(BOUND));
+      end
+    end
+  end
+
+  // Fixed registrations of the zero-threshold case
+  logic [5:0] cycle_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n)           cycle_q <= 6'd1;
+    else if (!(&cycle_q)) cycle_q <= cycle_q + 1'b1;
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_n && ZERO_CASE) begin
+      assume (hint_i == '0);
+      for (int unsigned m = 0; m < NumModules; m++) begin
+        if (!ZeroFree[m]) assume (new_req[m] == (cycle_q == 6'(ZeroCycle[m])));
       end
     end
   end
