@@ -67,6 +67,12 @@ harness by the task named in Section 4. The harness tops are listed below.
        sub-entry count that P2 assumes
    * - ``bdt_formal_b2``
      - Review case B2 with its own floorplan
+   * - ``bdt_formal_latency``
+     - The engine alone on requests that follow the protocol of the latency
+       class, with the waiting times and the induction invariants of P5
+   * - ``bdt_formal_urgent``
+     - One domain queue with every input and register free, for the urgent
+       scan lemma
 
 The files below are all in ``dv/formal``.
 
@@ -93,6 +99,10 @@ The files below are all in ``dv/formal``.
      - Register unit harness for the sub-entry count range
    * - ``bdt_formal_b2.sv``
      - Review case B2
+   * - ``bdt_formal_latency.sv``
+     - Latency harness on the request protocol
+   * - ``bdt_formal_urgent.sv``
+     - Urgent scan lemma on one queue
    * - ``bdt_formal_window.sv``
      - Step history and charged budget checks of a set of domains
    * - ``bdt_formal_membership.sv``
@@ -607,6 +617,24 @@ below.
      - The two-request case of Section 6, demand in fixed windows
      - 40
      - Cover of module 6 still open 48 cycles after it was registered
+   * - ``latency_protocol``
+     - Full harness in the latency class with fallback free and the
+       progressive row
+     - Free
+     - The request protocol that ``bdt_formal_latency`` assumes
+   * - ``latency_urgent``
+     - One queue, every input and register free
+     - Not used
+     - The urgent scan lemma
+   * - ``latency_bound``
+     - ``bdt_formal_latency``, free within the restated class, accept
+       decisions cut free
+     - 0 to 39
+     - P5 with the invariants of Section 6
+   * - ``latency_zero``
+     - ``bdt_formal_latency``, the zero-threshold case of Section 6
+     - 0
+     - P5
 
 An unbounded proof of P5 was planned as a k-induction on this counter, with
 invariants that tie each count to the age of its request in
@@ -1152,6 +1180,26 @@ Seconds are the solver's wall-clock time on a shared machine.
      - 56
      - 141
      - PASS
+   * - ``latency_protocol``
+     - abc pdr
+     - unbounded
+     - 0
+     - NOT RUN
+   * - ``latency_urgent``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 84
+     - PASS
+   * - ``latency_bound``
+     - smtbmc yices
+     - unbounded (k = 2)
+     - 1100
+     - UNDECIDED, known (stopped), base case passed, induction step open
+   * - ``latency_zero``
+     - abc bmc3
+     - 58
+     - 0
+     - NOT RUN
    * - ``cover_safety``
      - smtbmc yices
      - 30
@@ -1362,6 +1410,93 @@ registered in cycle 2 and granted in cycle 51, at the bound *a* + *T* + 9 of
 Section 7.12. A request with no eligible request ahead of it therefore
 misses 48 cycles at *T* = 40. That it meets them for *T* <= 39 rests on the
 reasoning of Section 7.12 and is not proved here.
+
+Latency over the wider class
+----------------------------
+
+The latency class of this round takes in the fallback budgets, free in
+every cycle, and the progressive row, whose steps are each one request.
+The question was the largest aging threshold for which every request of
+this class is granted within 48 cycles.
+
+No threshold was established. Section 7.12 of the interface specification
+bounds a request by *a* + *T* + 9 + 9 x *Q*, and with every weight at its
+budgets each grant closes its domains for a window, so the requests ahead
+of a request in a domain of six entries are served one window apart. A
+random search bench in simulation, which drives ``bdt_formal_dut`` and is
+kept out of the repository, tried unit budgets, weights of 0 and 1, random
+enables, orders and demand cycles within the first 6 cycles at *T* = 0
+(3,000 configurations) and found a request of module 6 that waits exactly
+48 cycles: module 8 is kept out by the certain modules
+of domains 0 and 2 until cycle 12, and domain 1 then serves modules 8, 9,
+3, 10, 2 and 6 one window apart. Task ``latency_zero`` replays that case
+with modules 1, 5 and 7 free, because a step of module 1 in domain 0 in the
+cycle module 2 is granted should delay module 6 by one more cycle. It was
+started but did not finish, so a wait past 48 cycles at *T* = 0 is argued,
+not shown.
+
+The bound shows what the class must exclude. The latency class is
+therefore restated per request: a request is in the class when *T* + 9 x
+*Q* <= 39, with *Q* the number of waiting requests ahead of it in the
+aging order when its age reaches *T*. Task ``latency_bound`` asserts P5
+over this class on ``bdt_formal_latency``, which drives the engine with
+requests that follow the protocol of the class, as below.
+
+.. list-table:: Request protocol of the latency class
+   :header-rows: 1
+
+   * - Rule
+     - Proved on the full harness by
+   * - A registered request stays with its direction until its grant
+     - ``latency_protocol``
+   * - The request register is empty in the cycle after a grant
+     - ``latency_protocol``
+   * - A module makes one request, the progressive module one per step,
+       and a request that appears while its module is in flight does not
+       count
+     - ``latency_protocol``
+   * - An ON request comes only from an OFF module and an OFF request only
+       from one that is not OFF (single-entry modules)
+     - ``latency_protocol``
+   * - The OFF state follows the grants
+     - ``latency_protocol``
+
+The induction invariants are listed below. *f* is the globally first
+waiting request and *r* the number of cycles it has been first.
+
+.. list-table:: Invariants of the latency bound
+   :header-rows: 1
+
+   * - Invariant
+     - Reason
+   * - The waiting time of every open request equals its age in the aging
+       unit, and the unit's eligible set is the waiting set
+     - Ties the harness order to the urgent candidates
+   * - If *f* was first in the cycle before, it is urgent, and every domain
+       has at most one urgent module
+     - The globally first request is urgent one cycle later
+   * - From *r* = 2 the domains of *f* accept nothing but *f*, their S2
+       step is 0, and history entry *k* and the suffix extrema over entries
+       0 to *k* are 0 for *r* >= *k* + 3
+     - The window clears while *f* is urgent
+   * - *r* <= 8
+     - *f* is accepted once its window is clear
+   * - Every waiting request has wait + 9 x *Q* + 9 <= 48 + *r*
+     - Each slot ahead of it lasts at most 9 cycles
+
+The script cuts the accept decision of each queue (``accept_d`` of
+``bdt_adm_queue``) free and assumes the urgent scan lemma instead, which
+``latency_urgent`` proves on one queue with every input and register free:
+a domain with an urgent entry accepts at most that entry, and accepts it
+when it is pending, the scan is enabled and the suffix extrema and the S2
+step are 0. The normal scan is then free, which allows every acceptance
+the real scan allows. ``latency_urgent`` passed. ``latency_bound`` passed its
+base case at k = 2, and its induction step was open at the last log entry,
+after 18 minutes with ``smtbmc yices``, and when the run was stopped about
+15 minutes later. An earlier run without the
+cut was open after 10 minutes at k = 2 (``smtbmc yices``) and after 16
+minutes at k = 3 (``smtbmc bitwuzla``). ``latency_protocol`` was started but
+not finished. The restated class is therefore not proved.
 
 7. Review case B2
 =================
@@ -1612,6 +1747,10 @@ The following is not proved, or is proved only in part.
   the formal size only. The proof uses one progressive row of three wired
   sub-entries with a reset count of 3; other wired counts, reset counts and
   several rows are not proved.
+* P5 over the restated class of Section 6 (*T* + 9 x *Q* <= 39) is not
+  proved: ``latency_bound`` is undecided and ``latency_protocol``, which
+  proves its assumptions, did not finish. No threshold was found for which
+  every request of the wider class meets 48 cycles (Section 6).
 * P5 does not hold over the class of Section 7.12. The two-request case
   of Section 6 breaks it at an aging threshold of 39 (``latency_pair``,
   ``starved_pair``), so the unbounded proof that was planned cannot exist
