@@ -799,27 +799,29 @@ matters only when *T* + 9 + 9 x *Q* is above 255.
 The formal build targets a bound of 48 cycles from request to grant over the
 following class: the formal floorplan, every weight, budget, enable and
 queue order free within the validation rules of Section 11.4 (shared
-modules included), an aging threshold of at most 39, every module
-requesting at most once in the interval, and no freeze, sensor fault, commit
-or withdrawn request.
+modules included), the fallback budgets selected freely in every cycle,
+every module requesting at most once in the interval (each step of the
+progressive row being one request), and no freeze, sensor fault clear,
+commit or withdrawn request.
 
-The threshold limit follows from the bound above with *Q* = 0. Until a
-request is urgent, younger requests in its domains can be scanned ahead of
-it and refill its windows, so the bound of a request with nothing ahead of
-it is *a* + *T* + 9. That is within 48 cycles only for *T* <= 39, so the
-class takes the largest range for which the bound supports the target. The
-bound with *Q* > 0 is not the basis of the 48 cycles, because it counts
-every older request, also those in other domains, and charges each a full
-window.
+No aging threshold is known for which every request of this class meets
+the target. With every weight at its budgets each grant closes its domains
+for a window, so up to five requests ahead of a request in a domain of six
+entries are served one window apart, and *Q* can reach 10. A request with
+nothing eligible ahead of it needs *T* <= 39, and two shared modules
+registered in the same cycle and kept out by certain modules until the
+first is urgent leave the second waiting 50 cycles at *T* = 39 (formal
+verification document, Section 6). At *T* = 0 a request of module 6 has
+been seen waiting exactly 48 cycles behind five requests served one window
+apart, and a wait past 48 cycles at *T* = 0 is argued but not shown
+(formal verification document, Section 6).
 
-This class does not support the target for a request with an eligible
-request ahead of it. Two shared modules registered in the same cycle and
-kept out by certain modules of their domains until the first is urgent
-leave the second waiting for the first one's slot and then a window of its
-own, 50 cycles at *T* = 39 (formal verification document, Section 6). The
-48-cycle target therefore holds over this class only for a request with
-*Q* = 0, and the class must be restated before the target can be proved
-for every request.
+The class is therefore restated per request, as the bound requires: the
+target applies to a request for which *T* + 9 x *Q* <= 39, with *Q* taken
+in cycle *a* + *T*. A lone request is in the class for *T* up to 39, one
+with a request ahead of it for *T* up to 30, and one with four ahead for
+*T* up to 3. The formal proof of this restated class is open (formal
+verification document, Section 9).
 
 The review's shared-module case B2 has two domains of six entries with every
 weight at its budgets and needs at least 41 cycles in the best order,
