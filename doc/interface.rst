@@ -801,8 +801,8 @@ following class: the formal floorplan, every weight, budget, enable and
 queue order free within the validation rules of Section 11.4 (shared
 modules included), the fallback budgets selected freely in every cycle,
 every module requesting at most once in the interval (each step of the
-progressive row being one request), and no freeze, sensor fault clear,
-commit or withdrawn request.
+progressive row being one request), and no freeze, commit or withdrawn
+request.
 
 No aging threshold is known for which every request of this class meets
 the target. With every weight at its budgets each grant closes its domains
@@ -810,8 +810,8 @@ for a window, so up to five requests ahead of a request in a domain of six
 entries are served one window apart, and *Q* can reach 10. A request with
 nothing eligible ahead of it needs *T* <= 39, and two shared modules
 registered in the same cycle and kept out by certain modules until the
-first is urgent leave the second waiting 50 cycles at *T* = 39 (formal
-verification document, Section 6). At *T* = 0 a request of module 6 has
+first is urgent leave the second waiting past 48 cycles at *T* = 39
+(formal verification document, Section 6). At *T* = 0 a request of module 6 has
 been seen waiting exactly 48 cycles behind five requests served one window
 apart, and a wait past 48 cycles at *T* = 0 is argued but not shown
 (formal verification document, Section 6).
