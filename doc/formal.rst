@@ -871,8 +871,10 @@ missing from ``ci.list`` or a listed task does not exist.
 The CI set holds the scan lemma tasks (``budget_prefix`` to
 ``budget_scan_urgent``, 37 tasks), ``budget_order``, ``budget``,
 ``requests_grant``, ``available``, ``edges_avail``, ``edges_free``,
-``edges_cover``, ``count_range``, ``step``, ``latency_case``, ``b2_first``
-and ``b2_last``, 49 tasks in all. ``requests_open`` and ``requests_kept``,
+``edges_cover``, ``count_range``, ``step``, ``latency_case``,
+``latency_urgent``, ``b2_first`` and ``b2_last``, 50 tasks in all.
+``latency_urgent`` joined the set after the CI run below and was run alone
+(Section 6). ``requests_open`` and ``requests_kept``,
 which take about 10 minutes each alone, the four cover tasks, ``b2_aging``
 and the failing ``latency_pair`` run only in the full run, and the
 undecided tasks are reported from the list.
