@@ -636,16 +636,14 @@ below.
      - 0
      - P5
 
-An unbounded proof of P5 was planned as a k-induction on this counter, with
-invariants that tie each count to the age of its request in
-``bdt_adm_aging``, to the urgency register and to the window history of
-``bdt_adm_window``, on a top in which the gating state machines are
-replaced by free requests that follow the rules proved by the
-``requests_*`` tasks. While the invariants were being derived from the bound
-of Section 7.12, the two-request case of Section 6 was found by reasoning,
-and BMC and simulation confirm that it breaks P5 inside the class. No
-induction can prove a property that fails, so the invariants and the
-reduced top were not built, and ``latency`` stays a BMC of depth 61.
+The unbounded proof of P5 is a k-induction on this counter in
+``bdt_formal_latency``, with invariants that tie each count to the age of
+its request in ``bdt_adm_aging``, to the urgency register and to the window
+history of ``bdt_adm_window``. Its top replaces the gating state machines by
+free requests that follow the rules proved by ``latency_protocol``. The
+two-request case of Section 6 breaks P5 inside the class of Section 7.12 of
+the interface specification, so the induction is run over the restated
+class of Section 6, and it is still open there.
 
 The engine lemmas read registers and signals inside ``bdt_adm_queue``,
 ``bdt_adm_window`` and ``bdt_adm_bypass`` by hierarchical name, and the
