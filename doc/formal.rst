@@ -1183,8 +1183,8 @@ Seconds are the solver's wall-clock time on a shared machine.
    * - ``latency_protocol``
      - abc pdr
      - unbounded
-     - 0
-     - NOT RUN
+     - 1020
+     - UNDECIDED, known (stopped), frame 9 reached
    * - ``latency_urgent``
      - smtbmc bitwuzla
      - unbounded (k = 1)
@@ -1198,8 +1198,8 @@ Seconds are the solver's wall-clock time on a shared machine.
    * - ``latency_zero``
      - abc bmc3
      - 58
-     - 0
-     - NOT RUN
+     - 760
+     - UNDECIDED, known (stopped), frames 0 to 52 hold
    * - ``cover_safety``
      - smtbmc yices
      - 30
@@ -1431,9 +1431,10 @@ enables, orders and demand cycles within the first 6 cycles at *T* = 0
 of domains 0 and 2 until cycle 12, and domain 1 then serves modules 8, 9,
 3, 10, 2 and 6 one window apart. Task ``latency_zero`` replays that case
 with modules 1, 5 and 7 free, because a step of module 1 in domain 0 in the
-cycle module 2 is granted should delay module 6 by one more cycle. It was
-started but did not finish, so a wait past 48 cycles at *T* = 0 is argued,
-not shown.
+cycle module 2 is granted should delay module 6 by one more cycle. ``abc
+bmc3`` held frames 0 to 52 and frame 53, the first in which that wait can
+pass 48 cycles, was open when the run was stopped, so a wait past 48 cycles
+at *T* = 0 is argued, not shown.
 
 The bound shows what the class must exclude. The latency class is
 therefore restated per request: a request is in the class when *T* + 9 x
@@ -1490,13 +1491,14 @@ The script cuts the accept decision of each queue (``accept_d`` of
 a domain with an urgent entry accepts at most that entry, and accepts it
 when it is pending, the scan is enabled and the suffix extrema and the S2
 step are 0. The normal scan is then free, which allows every acceptance
-the real scan allows. ``latency_urgent`` passed. ``latency_bound`` passed its
+the real scan allows. ``latency_urgent`` passed, and a copy of it that
+drops the clear-window condition failed, as it must. ``latency_bound`` passed its
 base case at k = 2, and its induction step was open at the last log entry,
 after 18 minutes with ``smtbmc yices``, and when the run was stopped about
 15 minutes later. An earlier run without the
 cut was open after 10 minutes at k = 2 (``smtbmc yices``) and after 16
-minutes at k = 3 (``smtbmc bitwuzla``). ``latency_protocol`` was started but
-not finished. The restated class is therefore not proved.
+minutes at k = 3 (``smtbmc bitwuzla``). ``latency_protocol`` reached frame 9 with
+``abc pdr`` and was stopped after 17 minutes without a result. The restated class is therefore not proved.
 
 7. Review case B2
 =================
