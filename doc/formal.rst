@@ -1432,8 +1432,8 @@ of domains 0 and 2 until cycle 12, and domain 1 then serves modules 8, 9,
 3, 10, 2 and 6 one window apart. Task ``latency_zero`` replays that case
 with modules 1, 5 and 7 free, because a step of module 1 in domain 0 in the
 cycle module 2 is granted should delay module 6 by one more cycle. ``abc
-bmc3`` held frames 0 to 52 and frame 53, the first in which that wait can
-pass 48 cycles, was open when the run was stopped, so a wait past 48 cycles
+bmc3`` held frames 0 to 52, which cover module 6 up to a wait of 47
+cycles, and frame 53 was open when the run was stopped, so a wait past 48 cycles
 at *T* = 0 is argued, not shown.
 
 The bound shows what the class must exclude. The latency class is
