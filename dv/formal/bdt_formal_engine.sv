@@ -1,12 +1,12 @@
 // ============================================================================
-// bdt_formal_engine.sv : admission steps against budgets on free requests
+// bdt_formal_engine.sv : engine steps against budgets, queues at their ports
 // ============================================================================
 
 module bdt_formal_engine
   import bdt_pkg::*;
 #(
   parameter int unsigned LEMMA  = 0,
-  parameter int unsigned DOMAIN = FormalDomains
+  parameter int unsigned DOMAIN = 0
 ) (
   input  logic                                clk_i,
   input  logic                                rst_ni,
@@ -21,6 +21,14 @@ module bdt_formal_engine
 
   localparam int unsigned NumModules = FormalModules;
   localparam int unsigned NumDomains = FormalDomains;
+  localparam int unsigned NumEntries = FormalEntries;
+
+  // Steps held by the engine's window unit (six) and by the harness (seven)
+  localparam int unsigned Older = WindowLength - 2;
+  localparam int unsigned Past  = WindowLength - 1;
+
+  // Largest step magnitude: every entry at the largest weight
+  localparam int unsigned StepMax = NumEntries * ((1 << WeightWidth) - 1);
 
   // ==========================================================================
   // Free configuration
@@ -79,7 +87,7 @@ module bdt_formal_engine
   bdt_admission #(
     .NUM_MODULES (NumModules),
     .NUM_DOMAINS (NumDomains),
-    .NUM_ENTRIES (FormalEntries),
+    .NUM_ENTRIES (NumEntries),
     .FLOORPLAN   (FormalFloorplan)
   ) u_admission (
     .clk_i             (clk_i),
@@ -103,7 +111,7 @@ module bdt_formal_engine
   );
 
   // ==========================================================================
-  // Budgets of the engine's own steps
+  // Charged budgets of the engine's own steps
   // ==========================================================================
 
   sum_t [NumDomains-1:0]                   window;
@@ -130,7 +138,7 @@ module bdt_formal_engine
   always_comb begin
     charged = '0;
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      for (int unsigned e = 0; e < FormalEntries; e++) begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
         if (FormalFloorplan[d][e].valid && domain_cfg[d].entry[e].enable
             && grant[int'(FormalFloorplan[d][e].module_id)]) begin
           charged[d] = 1'b1;
@@ -156,327 +164,412 @@ module bdt_formal_engine
   // Lemma groups
   // ==========================================================================
 
-  // The budget proof is split in groups, each proved by its own tasks and
-  // assumed by the others. DOMAIN selects one domain to assert; its default
-  // asserts every domain.
-  //   queue    the scan lemmas of one queue with free inputs and registers
-  //            (bdt_formal_queue): what a queue accepts fits the room of the
-  //            set in use while its order copy is a permutation, its heads
-  //            are positions, its rotated copy reads the order copy from
-  //            each head and at most one entry is urgent
-  //   LEMMA 3  side conditions of the queue lemmas: at most one urgent entry
-  //            per domain while it scans, and every order copy is a
-  //            permutation
-  //   LEMMA 0  budgets: every suffix of the step history stays within the
-  //            budgets (assumes the step tree, LEMMA 3 and the scan lemma)
+  // LEMMA selects the group a task proves; every other group it uses is
+  // assumed. DOMAIN selects the one domain whose queue contract is assumed
+  // and whose lemmas are checked (the order group checks every domain).
   localparam int unsigned LemmaBudget = 0;
+  localparam int unsigned LemmaWindow = 1;
+  localparam int unsigned LemmaFit    = 2;
   localparam int unsigned LemmaOrder  = 3;
+  localparam int unsigned LemmaGrant  = 4;
 
-  localparam int unsigned NumEntries = FormalEntries;
-  localparam int unsigned Older      = WindowLength - 2;
+  // ==========================================================================
+  // Side conditions of the scan lemmas
+  // ==========================================================================
 
-  // High from the second cycle after a reset, when the scan-order copies
-  // hold the active configuration
-  logic settled_q;
+  // At most one urgent entry per domain, and every order copy is a
+  // permutation. The order copy is the queue's copy of the live order; the
+  // urgent entries are read at the queue's inputs.
+  for (genvar d = 0; d < NumDomains; d++) begin : g_order
+    entry_id_t [NumEntries-1:0] order_q;
+    logic      [NumEntries-1:0] urgent_entry;
+    logic                       urgent_one;
+    logic                       order_ok;
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) settled_q <= 1'b0;
-    else        settled_q <= 1'b1;
-  end
-
-  for (genvar d = 0; d < NumDomains; d++) begin : g_domain
-
-    // ------------------------------------------------------------------------
-    // Engine views
-    // ------------------------------------------------------------------------
-
-    budget_set_t                      budget;
-    sum_t                             max_suffix;
-    sum_t                             min_suffix;
-    logic        [NumEntries-1:0]     accept_d;
-    logic        [NumEntries-1:0]     accept_scan;
-    logic        [NumEntries-1:0]     bypass;
-    dir_e        [NumEntries-1:0]     accept_dir_d;
-    logic        [NumEntries-1:0]     shared_q;
-    logic        [NumEntries-1:0]     pending;
-    logic        [NumEntries-1:0]     granted;
-    dir_e        [NumEntries-1:0]     accept_dir_q;
-    logic        [NumEntries-1:0]     urgent_entry;
-    logic                             urgent;
-    logic                             scan_enable;
-    entry_id_t   [NumEntries-1:0]     order_q;
-    entry_id_t   [1:0]                head_q;
-    entry_id_t   [1:0][NumEntries-1:0] slot_entry_q;
-    sum_t        [1:0]                step_pair;
-    sum_t        [NumEntries-1:0]     weight;
-    sum_t        [Older-1:0]          engine_history;
-    sum_t        [Older-1:0]          engine_max;
-    sum_t        [Older-1:0]          engine_min;
-    logic        [NumEntries-1:0]     fit_q;
-    logic        [NumEntries-1:0]     shared_i;
-    logic        [NumEntries-1:0]     candidate_q;
-    logic        [NumEntries-1:0]     candidate_i;
-    logic                             frozen_q;
-
-    assign budget         = u_admission.gen_domain[d].u_queue.u_scan.budget;
-    assign max_suffix     = u_admission.gen_domain[d].u_queue.max_suffix_i;
-    assign min_suffix     = u_admission.gen_domain[d].u_queue.min_suffix_i;
-    assign accept_d       = u_admission.gen_domain[d].u_queue.accept_d;
-    assign accept_scan    = u_admission.gen_domain[d].u_queue.u_scan.accept_scan;
-    assign bypass         = u_admission.gen_domain[d].u_queue.bypass_i;
-    assign accept_dir_d   = u_admission.gen_domain[d].u_queue.accept_dir_d;
-    assign shared_q       = u_admission.gen_domain[d].u_queue.shared_q;
-    assign pending        = u_admission.gen_domain[d].u_queue.u_scan.pending;
-    assign granted        = u_admission.gen_domain[d].u_queue.granted_i;
-    assign accept_dir_q   = u_admission.gen_domain[d].u_queue.accept_dir_q;
-    assign urgent_entry   = u_admission.gen_domain[d].u_queue.u_scan.urgent_entry;
-    assign urgent         = u_admission.gen_domain[d].u_queue.u_scan.urgent;
-    assign scan_enable    = u_admission.gen_domain[d].u_queue.u_scan.scan_enable;
-    assign order_q        = u_admission.gen_domain[d].u_queue.order_q;
-    assign head_q         = u_admission.gen_domain[d].u_queue.head_q;
-    assign slot_entry_q   = u_admission.gen_domain[d].u_queue.slot_entry_q;
-    assign step_pair      = u_admission.gen_domain[d].u_queue.step_pair;
-    assign engine_history = u_admission.gen_domain[d].u_window.history_q;
-    assign engine_max     = u_admission.gen_domain[d].u_window.max_q;
-    assign engine_min     = u_admission.gen_domain[d].u_window.min_q;
-    assign fit_q          = u_admission.u_bypass.fit_in_force_q[d];
-    assign shared_i       = u_admission.gen_domain[d].u_queue.shared_i;
-    assign candidate_q    = u_admission.gen_domain[d].u_queue.candidate_q;
-    assign candidate_i    = u_admission.gen_domain[d].u_queue.candidate_i;
-    assign frozen_q       = u_admission.frozen_q[d];
-
-    for (genvar e = 0; e < NumEntries; e++) begin : g_entry
-      assign weight[e]     = sum_t'(domain_cfg[d].entry[e].weight);
-    end
-
-    // ------------------------------------------------------------------------
-    // Plain sums
-    // ------------------------------------------------------------------------
-
-    // The exact step, and the bounds of what the domain accepts this cycle
-    // (shared entries may or may not be granted)
-    sum_t                  step_plain;
-    sum_t                  upper_accepted;
-    sum_t                  lower_accepted;
+    assign order_q      = u_admission.gen_domain[d].u_queue.order_q;
+    assign urgent_entry = u_admission.candidate[d] & u_admission.entry_urgent[d];
+    assign urgent_one   = (urgent_entry & (urgent_entry - 1'b1)) == '0;
 
     always_comb begin
-      sum_t upper_part;
-      sum_t lower_part;
-      step_plain     = '0;
-      upper_accepted = '0;
-      lower_accepted = '0;
-      for (int unsigned e = 0; e < NumEntries; e++) begin
-        step_plain = step_plain + (!granted[e]                ? '0
-                                 : accept_dir_q[e] == DirOn ? weight[e]
-                                 :                            -weight[e]);
-        upper_part = !accept_d[e]                ? '0
-                   : accept_dir_d[e] == DirOn    ? weight[e]
-                   : shared_q[e]                 ? '0
-                   :                               -weight[e];
-        lower_part = !accept_d[e]                ? '0
-                   : accept_dir_d[e] == DirOff   ? -weight[e]
-                   : shared_q[e]                 ? '0
-                   :                               weight[e];
-        upper_accepted = upper_accepted + upper_part;
-        lower_accepted = lower_accepted + lower_part;
-      end
-    end
-
-    // ------------------------------------------------------------------------
-    // History extrema and suffix sums
-    // ------------------------------------------------------------------------
-
-    // history[d][0] is the step of the previous cycle. Prefix k of the older
-    // history is the sum of its newest k steps.
-    sum_t [Older:0]          older_prefix;
-    sum_t [Older-1:0]        older_max;
-    sum_t [Older-1:0]        older_min;
-    sum_t [WindowLength:1]   suffix;
-    sum_t [WindowLength-1:1] past_suffix;
-
-    always_comb begin
-      older_prefix[0] = '0;
-      for (int unsigned k = 0; k < Older; k++) begin
-        older_prefix[k+1] = older_prefix[k] + engine_history[k];
-      end
-      for (int unsigned k = 0; k < Older; k++) begin
-        older_max[k] = '0;
-        older_min[k] = '0;
-        for (int unsigned j = 1; j <= k + 1; j++) begin
-          if (older_prefix[j] > older_max[k]) older_max[k] = older_prefix[j];
-          if (older_prefix[j] < older_min[k]) older_min[k] = older_prefix[j];
-        end
-      end
-      suffix[1] = step[d];
-      for (int unsigned j = 2; j <= WindowLength; j++) begin
-        suffix[j] = suffix[j-1] + history[d][j-2];
-      end
-      past_suffix[1] = history[d][0];
-      for (int unsigned j = 2; j < WindowLength; j++) begin
-        past_suffix[j] = past_suffix[j-1] + history[d][j-1];
-      end
-    end
-
-    // Every suffix of every cycle ends in a charged cycle or sums to zero,
-    // so it lies within the looser of the two window budgets.
-    sum_t loose_up;
-    sum_t loose_down;
-
-    assign loose_up   = (domain_cfg[d].normal.window_up > domain_cfg[d].fallback.window_up)
-                      ? sum_t'(domain_cfg[d].normal.window_up)
-                      : sum_t'(domain_cfg[d].fallback.window_up);
-    assign loose_down = (domain_cfg[d].normal.window_down > domain_cfg[d].fallback.window_down)
-                      ? sum_t'(domain_cfg[d].normal.window_down)
-                      : sum_t'(domain_cfg[d].fallback.window_down);
-
-    // ------------------------------------------------------------------------
-    // Registered bounds and fit checks
-    // ------------------------------------------------------------------------
-
-    // The lower window term of fit_bound_q is missing from the design's fit
-    // bit, so the fit check fails on the design as it stands. It is what P1
-    // needs from a bypass after a fallback set with a larger window_down.
-    sum_t                  upper_accepted_q;
-    sum_t                  lower_accepted_q;
-    logic [NumEntries-1:0] fit_bound_q;
-    logic                  bypass_q;
-
-    always_ff @(posedge clk_i or negedge rst_n) begin
-      if (!rst_n) begin
-        upper_accepted_q <= '0;
-        lower_accepted_q <= '0;
-        fit_bound_q      <= '0;
-        bypass_q         <= 1'b0;
-      end else begin
-        upper_accepted_q <= upper_accepted;
-        lower_accepted_q <= lower_accepted;
-        bypass_q         <= bypass != '0;
-        for (int unsigned e = 0; e < NumEntries; e++) begin
-          fit_bound_q[e] <= weight[e] <= sum_t'(domain_cfg[d].normal.up)
-                         && weight[e] <= sum_t'(domain_cfg[d].normal.window_up)
-                         && weight[e] + step[d] + max_suffix
-                            <= sum_t'(domain_cfg[d].normal.window_up)
-                         && weight[e] + step[d] + min_suffix
-                            >= -sum_t'(domain_cfg[d].normal.window_down);
-        end
-      end
-    end
-
-    // ------------------------------------------------------------------------
-    // Lemma conditions
-    // ------------------------------------------------------------------------
-
-    // Ranges that rule out wrap-around in the engine's modular checks; the
-    // budget group proves them.
-    logic in_range;
-
-    assign in_range = max_suffix >= sum_t'(0) && max_suffix <= sum_t'(1023)
-                   && min_suffix <= sum_t'(0) && min_suffix >= -sum_t'(1023)
-                   && step[d] <= sum_t'(255) && step[d] >= -sum_t'(255);
-
-    // Side conditions of the queue lemmas
-    logic urgent_one;
-    logic order_ok;
-    logic heads_ok;
-    logic slot_entry_ok;
-
-    always_comb begin
-      int unsigned offset;
-      urgent_one = (urgent_entry & (urgent_entry - 1'b1)) == '0;
-      order_ok   = 1'b1;
+      order_ok = 1'b1;
       for (int unsigned p = 0; p < NumEntries; p++) begin
         if (order_q[p] >= entry_id_t'(NumEntries)) order_ok = 1'b0;
         for (int unsigned q = p + 1; q < NumEntries; q++) begin
           if (order_q[p] == order_q[q]) order_ok = 1'b0;
         end
       end
-      heads_ok = head_q[0] < entry_id_t'(NumEntries) && head_q[1] < entry_id_t'(NumEntries);
-      slot_entry_ok = 1'b1;
-      for (int unsigned g = 0; g < 2; g++) begin
-        for (int unsigned s = 0; s < NumEntries; s++) begin
-          offset = (int'(head_q[g]) + s) % NumEntries;
-          if (slot_entry_q[g][s] != order_q[offset]) slot_entry_ok = 1'b0;
+    end
+
+    always_comb begin
+      if (rst_n && LEMMA == LemmaOrder) begin
+        assert (urgent_one);
+        assert (order_ok);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Checked domain
+  // ==========================================================================
+
+  if (DOMAIN < NumDomains) begin : g_check
+    localparam int unsigned D = DOMAIN;
+
+    // ------------------------------------------------------------------------
+    // Queue ports and engine views
+    // ------------------------------------------------------------------------
+
+    // The queue's outputs are cut free in the budget tasks; the contract
+    // below is all the engine gets of them.
+    logic        [NumEntries-1:0] accept;
+    sum_t                         queue_step;
+    sum_t        [1:0]            step_pair;
+    logic                         requested;
+    logic                         accepted;
+    logic        [NumEntries-1:0] candidate;
+    logic        [NumEntries-1:0] shared;
+    logic        [NumEntries-1:0] granted;
+    logic        [NumEntries-1:0] entry_in_flight;
+    logic        [NumEntries-1:0] bypass;
+    request_t    [NumEntries-1:0] req;
+    logic                         frozen;
+    logic                         s1_fallback;
+    sum_t                         max_suffix;
+    sum_t                         min_suffix;
+    sum_t        [Older-1:0]      engine_max;
+    sum_t        [Older-1:0]      engine_min;
+    logic        [NumEntries-1:0] fit;
+    sum_t        [NumEntries-1:0] weight;
+    budget_set_t                  normal;
+
+    assign accept          = u_admission.accept[D];
+    assign queue_step      = u_admission.step[D];
+    assign step_pair       = u_admission.step_pair[D];
+    assign requested       = u_admission.domain_requested[D];
+    assign accepted        = u_admission.domain_accepted[D];
+    assign candidate       = u_admission.candidate[D];
+    assign shared          = u_admission.entry_shared[D];
+    assign granted         = u_admission.entry_granted[D];
+    assign entry_in_flight = u_admission.entry_in_flight[D];
+    assign bypass          = u_admission.bypass[D];
+    assign req             = u_admission.entry_req[D];
+    assign frozen          = u_admission.frozen_q[D];
+    assign s1_fallback     = u_admission.fallback_q[D];
+    assign max_suffix      = u_admission.max_suffix[D];
+    assign min_suffix      = u_admission.min_suffix[D];
+    assign engine_max      = u_admission.gen_domain[D].u_window.max_q;
+    assign engine_min      = u_admission.gen_domain[D].u_window.min_q;
+    assign fit             = u_admission.u_bypass.fit_in_force_q[D];
+    assign normal          = domain_cfg[D].normal;
+
+    for (genvar e = 0; e < NumEntries; e++) begin : g_weight
+      assign weight[e] = sum_t'(domain_cfg[D].entry[e].weight);
+    end
+
+    // ------------------------------------------------------------------------
+    // Queue inputs of the cycle before
+    // ------------------------------------------------------------------------
+
+    logic [NumEntries-1:0] pending;
+    logic [NumEntries-1:0] requesting;
+
+    always_comb begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        requesting[e] = candidate[e] && req[e].valid;
+        pending[e]    = requesting[e] && !entry_in_flight[e];
+      end
+    end
+
+    logic [NumEntries-1:0] allowed_q;
+    logic [NumEntries-1:0] bypass_q;
+    dir_e [NumEntries-1:0] dir_q;
+    logic [NumEntries-1:0] shared_q;
+    logic                  s1_fallback_q;
+    sum_t                  step_q;
+    sum_t                  max_suffix_q;
+    sum_t                  min_suffix_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        allowed_q     <= '0;
+        bypass_q      <= '0;
+        dir_q         <= {NumEntries{DirOff}};
+        shared_q      <= '0;
+        s1_fallback_q <= 1'b0;
+        step_q        <= '0;
+        max_suffix_q  <= '0;
+        min_suffix_q  <= '0;
+      end else begin
+        allowed_q     <= pending | bypass;
+        bypass_q      <= bypass;
+        for (int unsigned e = 0; e < NumEntries; e++) begin
+          dir_q[e] <= bypass[e] ? DirOn : req[e].dir;
+        end
+        shared_q      <= shared;
+        s1_fallback_q <= s1_fallback;
+        step_q        <= queue_step;
+        max_suffix_q  <= max_suffix;
+        min_suffix_q  <= min_suffix;
+      end
+    end
+
+    // ------------------------------------------------------------------------
+    // Plain sums
+    // ------------------------------------------------------------------------
+
+    // Step of the granted entries, and the bounds of what the queue accepted
+    // in the cycle before (a shared entry may or may not be granted)
+    sum_t step_plain;
+    sum_t upper_accepted;
+    sum_t lower_accepted;
+
+    always_comb begin
+      step_plain     = '0;
+      upper_accepted = '0;
+      lower_accepted = '0;
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        step_plain     = step_plain + (!granted[e]          ? '0
+                                      : dir_q[e] == DirOn ? weight[e]
+                                      :                     -weight[e]);
+        upper_accepted = upper_accepted + (!accept[e]          ? '0
+                                          : dir_q[e] == DirOn ? weight[e]
+                                          : shared_q[e]       ? '0
+                                          :                     -weight[e]);
+        lower_accepted = lower_accepted + (!accept[e]           ? '0
+                                          : dir_q[e] == DirOff ? -weight[e]
+                                          : shared_q[e]        ? '0
+                                          :                      weight[e]);
+      end
+    end
+
+    // Sums of the newest 1 to 7 steps, kept in registers beside the history.
+    // Each is the new step plus the sum one shorter of the cycle before, so
+    // the solver reasons over them as values rather than as adder chains.
+    sum_t [Past:0] recent_sum_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        recent_sum_q <= '0;
+      end else begin
+        recent_sum_q[0] <= '0;
+        for (int unsigned j = 1; j <= Past; j++) begin
+          recent_sum_q[j] <= queue_step + recent_sum_q[j-1];
         end
       end
     end
 
-    logic step_tree_ok;
-    logic fits;
-    logic scan_ok;
+    // The same sums straight from the history, nested from the oldest step
+    // inward, and the window sums of the charged checks as bdt_formal_window
+    // forms them
+    sum_t [Past:0][Past:0]       tail_sum;
+    sum_t [WindowLength:1]       window_sum;
 
     always_comb begin
-      step_tree_ok = step_pair[0] + step_pair[1] == step_plain;
-      fits = upper_accepted <= sum_t'(budget.up)
-                 && upper_accepted <= sum_t'(budget.window_up)
-                 && upper_accepted + step[d] + max_suffix <= sum_t'(budget.window_up)
-                 && lower_accepted >= -sum_t'(budget.down)
-                 && lower_accepted >= -sum_t'(budget.window_down)
-                 && lower_accepted + step[d] + min_suffix >= -sum_t'(budget.window_down);
-      scan_ok = !in_range || bypass != '0 || accept_scan == '0 || !urgent_one || !heads_ok
-             || !slot_entry_ok || !order_ok || fits;
+      for (int unsigned i = 0; i <= Past; i++) begin
+        for (int unsigned j = 0; j <= Past; j++) tail_sum[i][j] = '0;
+      end
+      for (int i = Past - 1; i >= 0; i--) begin
+        for (int unsigned j = 1; j <= Past - i; j++) begin
+          tail_sum[i][j] = history[D][i] + tail_sum[i+1][j-1];
+        end
+      end
+      window_sum[1] = queue_step;
+      for (int unsigned j = 2; j <= WindowLength; j++) begin
+        window_sum[j] = window_sum[j-1] + history[D][j-2];
+      end
     end
+
+    // Every suffix ends in a charged cycle or sums to zero, so it lies within
+    // the looser of the two window budgets.
+    sum_t loose_up;
+    sum_t loose_down;
+
+    assign loose_up   = (domain_cfg[D].normal.window_up > domain_cfg[D].fallback.window_up)
+                      ? sum_t'(domain_cfg[D].normal.window_up)
+                      : sum_t'(domain_cfg[D].fallback.window_up);
+    assign loose_down = (domain_cfg[D].normal.window_down > domain_cfg[D].fallback.window_down)
+                      ? sum_t'(domain_cfg[D].normal.window_down)
+                      : sum_t'(domain_cfg[D].fallback.window_down);
+
+    // ------------------------------------------------------------------------
+    // Queue contract
+    // ------------------------------------------------------------------------
+
+    // Scan lemma at the ports: what the queue accepted in the cycle before
+    // fits the rooms of that cycle, unless it bypassed or the ranges fail.
+    budget_set_t budget_q;
+    sum_t        upper_suffix_q;
+    sum_t        lower_suffix_q;
+    logic        range_q;
+    logic        scan_fits;
+
+    always_comb begin
+      budget_q       = s1_fallback_q ? domain_cfg[D].fallback : domain_cfg[D].normal;
+      upper_suffix_q = (step_q + max_suffix_q > sum_t'(0)) ? step_q + max_suffix_q : '0;
+      lower_suffix_q = (step_q + min_suffix_q < sum_t'(0)) ? step_q + min_suffix_q : '0;
+      range_q        = max_suffix_q >= sum_t'(0) && max_suffix_q <= sum_t'(1023)
+                    && min_suffix_q <= sum_t'(0) && min_suffix_q >= -sum_t'(1023)
+                    && step_q <= sum_t'(255) && step_q >= -sum_t'(255);
+      scan_fits      = upper_accepted <= sum_t'(budget_q.up)
+                    && lower_accepted >= -sum_t'(budget_q.down)
+                    && upper_accepted + upper_suffix_q <= sum_t'(budget_q.window_up)
+                    && lower_accepted + lower_suffix_q >= -sum_t'(budget_q.window_down);
+    end
+
+    logic contract_accept;
+    logic contract_scan;
+    logic contract_flags;
+    logic contract_step;
+    logic contract_range;
+
+    assign contract_accept = (accept & ~allowed_q) == '0 && (bypass_q & ~accept) == '0;
+    assign contract_scan   = accept == '0 || bypass_q != '0 || !range_q || scan_fits;
+    assign contract_flags  = requested == (requesting != '0) && accepted == (accept != '0)
+                          && step_pair[0] + step_pair[1] == queue_step;
+    assign contract_step   = queue_step == step_plain;
+    assign contract_range  = queue_step <= sum_t'(StepMax) && queue_step >= -sum_t'(StepMax);
+
+    // ------------------------------------------------------------------------
+    // Lemmas
+    // ------------------------------------------------------------------------
+
+    // Window group: the recent sums match the history and the window sums,
+    // lie in range, and bound the extrema, which equal one of them (so each
+    // extremum is the maximum or minimum over the newest 0 to k + 1 steps);
+    // the harness fallback register matches the engine's.
+    logic [Past:1]             sum_match;
+    logic [Past:1]             sum_range;
+    logic [WindowLength:2]     window_match;
+    logic [Older-1:0]          extrema_range;
+    logic [Older-1:0][Older:0] max_cover;
+    logic [Older-1:0][Older:0] min_cover;
+    logic [Older-1:0]          max_attained;
+    logic [Older-1:0]          min_attained;
+    logic                      fallback_match;
+
+    always_comb begin
+      for (int unsigned j = 1; j <= Past; j++) begin
+        sum_match[j] = recent_sum_q[j] == tail_sum[0][j];
+        sum_range[j] = recent_sum_q[j] <= sum_t'(j * StepMax)
+                    && recent_sum_q[j] >= -sum_t'(j * StepMax);
+      end
+      for (int unsigned j = 2; j <= WindowLength; j++) begin
+        window_match[j] = window_sum[j] == queue_step + recent_sum_q[j-1];
+      end
+      for (int unsigned k = 0; k < Older; k++) begin
+        extrema_range[k] = engine_max[k] >= sum_t'(0)
+                        && engine_max[k] <= sum_t'((k + 1) * StepMax)
+                        && engine_min[k] <= sum_t'(0)
+                        && engine_min[k] >= -sum_t'((k + 1) * StepMax);
+        max_attained[k]  = engine_max[k] == '0;
+        min_attained[k]  = engine_min[k] == '0;
+        for (int unsigned j = 0; j <= Older; j++) begin
+          max_cover[k][j] = j > k + 1 || engine_max[k] >= recent_sum_q[j];
+          min_cover[k][j] = j > k + 1 || engine_min[k] <= recent_sum_q[j];
+          if (j >= 1 && j <= k + 1) begin
+            max_attained[k] |= engine_max[k] == recent_sum_q[j];
+            min_attained[k] |= engine_min[k] == recent_sum_q[j];
+          end
+        end
+      end
+    end
+
+    assign fallback_match = fallback_q[D] == s1_fallback;
+
+    // Fit group: a set fit bit bounds every window the bypassed step joins
+    // against the normal set, with the step of the bypass cycle still ahead.
+    logic [NumEntries-1:0] fit_bound;
+
+    always_comb begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        fit_bound[e] = weight[e] <= sum_t'(normal.up) && weight[e] <= sum_t'(normal.window_up);
+        for (int unsigned j = 1; j <= Past; j++) begin
+          if (weight[e] + recent_sum_q[j] > sum_t'(normal.window_up)
+              || weight[e] + recent_sum_q[j] < -sum_t'(normal.window_down)) begin
+            fit_bound[e] = 1'b0;
+          end
+        end
+      end
+    end
+
+    // Grant group: the step lies between the bounds accepted in the cycle
+    // before, and is zero without a grant in the domain.
+    logic grant_bound;
+
+    assign grant_bound = (charged[D] || queue_step == '0)
+                      && (frozen ? queue_step == '0
+                                 : queue_step <= upper_accepted && queue_step >= lower_accepted);
+
+    // Budget group: P1, the suffix bounds the next cycle needs, and the
+    // ranges of the scan lemma
+    logic [Past:1] past_loose;
+    logic          in_range;
+
+    always_comb begin
+      for (int unsigned j = 1; j <= Past; j++) begin
+        past_loose[j] = recent_sum_q[j] <= loose_up && recent_sum_q[j] >= -loose_down;
+      end
+    end
+
+    assign in_range = max_suffix >= sum_t'(0) && max_suffix <= sum_t'(1023)
+                   && min_suffix <= sum_t'(0) && min_suffix >= -sum_t'(1023);
 
     // ------------------------------------------------------------------------
     // Assertions and assumptions
     // ------------------------------------------------------------------------
 
-    always @(posedge clk_i) begin
-      if (rst_n) begin
-        assume (step_tree_ok);
-
-        // Heads stay positions and the rotated order copy matches the order
-        // copy (budget_rotation, on any queue while its order copy is a
-        // permutation)
-        assume (heads_ok);
-        assume (slot_entry_ok);
-
-        // Side conditions of the queue lemmas
-        if (LEMMA == LemmaOrder) begin
-          assert (!scan_enable || urgent_one);
-          assert (order_ok);
-        end else begin
-          assume (!scan_enable || urgent_one);
-          assume (order_ok);
+    always_comb begin
+      if (rst_n && LEMMA != LemmaOrder) begin
+        // Queue contract: accepts, flags, step and its range (budget_ports),
+        // scan lemma (budget_scan_*). Each group takes only what it needs, so
+        // the rest of the engine stays out of its cone.
+        assume (contract_range);
+        if (LEMMA == LemmaFit || LEMMA == LemmaBudget) assume (contract_flags);
+        if (LEMMA == LemmaGrant || LEMMA == LemmaBudget) assume (contract_step);
+        if (LEMMA == LemmaBudget) begin
+          assume (contract_accept);
+          assume (contract_scan);
         end
 
-        // Scan lemma of each queue (budget_scan_certain, _shared, _none and
-        // _urgent)
-        if (LEMMA == LemmaBudget) assume (scan_ok);
+        if (LEMMA == LemmaWindow) begin
+          assert (sum_match == '1);
+          assert (sum_range == '1);
+          assert (window_match == '1);
+          assert (extrema_range == '1);
+          assert (max_cover == '1);
+          assert (min_cover == '1);
+          assert (max_attained == '1);
+          assert (min_attained == '1);
+          assert (fallback_match);
+        end else begin
+          assume (sum_match == '1);
+          assume (sum_range == '1);
+          assume (window_match == '1);
+          assume (extrema_range == '1);
+          assume (max_cover == '1);
+          assume (min_cover == '1);
+          assume (max_attained == '1);
+          assume (min_attained == '1);
+          assume (fallback_match);
+        end
 
-        // Budgets, with the history, the bypass and the grant bound
-        if (LEMMA == LemmaBudget && (d == DOMAIN || DOMAIN == NumDomains)) begin
-          assert (fallback_q[d] == u_admission.fallback_q[d]);
-          assert (settled_q ? shared_q == shared_i && candidate_q == candidate_i : fit_q == '0);
-          assert (step_ok[d]);
-          assert (window_ok[d]);
-          for (int unsigned j = 1; j <= WindowLength; j++) begin
-            assert (suffix[j] <= loose_up && suffix[j] >= -loose_down);
-          end
-          for (int unsigned j = 1; j < WindowLength; j++) begin
-            assert (past_suffix[j] <= loose_up && past_suffix[j] >= -loose_down);
-          end
-          for (int unsigned k = 0; k < Older; k++) begin
-            assert (engine_history[k] == history[d][k]);
-            assert (engine_max[k] == older_max[k]);
-            assert (engine_min[k] == older_min[k]);
-          end
-          assert (frozen_q ? step[d] == '0
-                           : (step[d] <= upper_accepted_q && step[d] >= lower_accepted_q));
-          for (int unsigned e = 0; e < NumEntries; e++) assert (!fit_q[e] || fit_bound_q[e]);
-          assert (bypass == '0
-                  || (upper_accepted <= sum_t'(domain_cfg[d].normal.up)
-                      && upper_accepted <= sum_t'(domain_cfg[d].normal.window_up)
-                      && upper_accepted + step[d] + max_suffix
-                         <= sum_t'(domain_cfg[d].normal.window_up)
-                      && upper_accepted + step[d] + min_suffix
-                         >= -sum_t'(domain_cfg[d].normal.window_down)
-                      && lower_accepted >= '0
-                      && lower_accepted <= upper_accepted));
-          assert (!bypass_q || !charged[d] || step[d] == upper_accepted_q);
+        if (LEMMA == LemmaFit) begin
+          for (int unsigned e = 0; e < NumEntries; e++) assert (!fit[e] || fit_bound[e]);
+        end else if (LEMMA == LemmaBudget) begin
+          for (int unsigned e = 0; e < NumEntries; e++) assume (!fit[e] || fit_bound[e]);
+        end
+
+        if (LEMMA == LemmaGrant) assert (grant_bound);
+        if (LEMMA == LemmaBudget) assume (grant_bound);
+
+        if (LEMMA == LemmaBudget) begin
+          assert (step_ok[D]);
+          assert (window_ok[D]);
+          assert (past_loose == '1);
+          assert (in_range);
         end
       end
     end
-
   end
 
 endmodule
