@@ -53,7 +53,10 @@ harness by the task named in Section 4. The harness tops are listed below.
      - The units wired as at the top level, properties P1 to P6, covers
    * - ``bdt_formal_engine``
      - The engine alone on free requests, OFF states, hints, freezes and
-       fallbacks, with the lemmas of the budget proof
+       fallbacks, with its queue outputs cut free, for the budget of the
+       engine step
+   * - ``bdt_formal_queue_port``
+     - One domain queue with every input free, for its port contract
    * - ``bdt_formal_queue``
      - One domain queue with every input and register free, for the scan
        lemmas
@@ -83,6 +86,8 @@ The files below are all in ``dv/formal``.
      - Full harness
    * - ``bdt_formal_engine.sv``
      - Engine harness and budget lemmas
+   * - ``bdt_formal_queue_port.sv``
+     - Queue harness for the port contract
    * - ``bdt_formal_queue.sv``
      - Queue harness for the scan lemmas
    * - ``bdt_formal_gates.sv``
@@ -475,14 +480,10 @@ lemmas establish the same step one slot at a time for the new queue only.
 The equivalence is therefore not proved, and the new queue rests on the
 scan lemmas and on the reference scan that every simulation bench checks.
 
-The budget group (``budget_engine``) then takes the scan lemma as given.
-Its script cuts the queue's check results (``slot_over`` and
-``urgent_pass``) into free signals with ``cutpoint``, so the solver sees the step and window
-arithmetic only. The cut design allows every acceptance the real one
-allows, and the assumed lemmas constrain it, so a proof on it holds for
-the design. A lemma proved by one task is assumed by another only when the
-proving task covers the same or a larger set of input sequences. The table
-lists the tasks and what each one assumes.
+The budget of the engine step takes the scan lemma as given at the ports
+of each queue, with the queue's outputs cut free (Section 4.2). A lemma
+proved by one task is assumed by another only when the proving task covers
+the same or a larger set of input sequences. The table lists the tasks and what each one assumes.
 
 .. list-table:: Tasks and their lemmas
    :header-rows: 1
@@ -548,26 +549,15 @@ lists the tasks and what each one assumes.
        in use
      - Their own side conditions (table above)
    * - ``budget_order``
-     - Engine
+     - Engine, queue outputs cut
      - The side conditions of the scan lemmas: at most one urgent entry per
-       domain while it scans, and every order copy is a permutation
-     - The step tree, the heads and the rotated copy (``budget_rotation``)
-   * - ``budget_engine``
-     - Engine, scan checks cut
-     - P1 on ``step_o``: every charged step within ``up`` and ``down`` and
-       every suffix of 1 to 8 steps within the window budgets of the set S1
-       used (the fallback input of two cycles before). Invariants: the
-       engine's history and extrema match the harness history, the
-       suffixes of the history alone lie within the looser budgets, the
-       harness fallback register matches the engine's, the scan-order
-       copies equal the live classes from the second cycle after a reset
-       (and no fit bit is set before), the step of cycle *t* lies between
-       the bounds accepted in *t* - 1 (0 when the domain is frozen), a
-       charged step after a bypass is the bypassed weight, and the
-       registered fit bits imply both window checks of the bypass
-     - The step tree, the heads and the rotated copy
-       (``budget_rotation``), the side conditions
-       (``budget_order``) and the scan lemma (``budget_scan_*``)
+       domain at the queue inputs, and every order copy is a permutation
+     - Nothing
+   * - ``budget_ports`` to ``budget_engine_3``
+     - Queue ports, engine with queue outputs cut
+     - P1 on ``step_o``, domain by domain (Section 4.2)
+     - The scan lemma (``budget_scan_*``) and its side conditions
+       (``budget_order``, ``budget_rotation``)
    * - ``budget``
      - Full
      - P1 at the clock enables, with the invariants that the clock-enable
@@ -575,7 +565,7 @@ lists the tasks and what each one assumes.
        charged at the clock enables exactly when it was charged at S2 one
        cycle before
      - P2 (``edges_avail``), P6 (``step``) and P1 on ``step_o``
-       (``budget_engine``)
+       (``budget_engine_0`` to ``budget_engine_3``, undecided)
 
 P5 is asserted in safety form: the request shadow counts the cycles since
 each open request was registered, and the assertion holds the count below
@@ -619,12 +609,12 @@ and BMC and simulation confirm that it breaks P5 inside the class. No
 induction can prove a property that fails, so the invariants and the
 reduced top were not built, and ``latency`` stays a BMC of depth 61.
 
-The engine lemmas read registers and signals inside ``bdt_adm_queue``,
-``bdt_adm_window`` and ``bdt_adm_bypass`` by hierarchical name, and the
-availability invariants read the gating state machines and the sequencer,
+The engine lemmas read the order copy of ``bdt_adm_queue``, the extrema
+registers of ``bdt_adm_window`` and the fit bits of ``bdt_adm_bypass`` by
+hierarchical name, and no signal of the scan module. The availability
+invariants read the gating state machines and the sequencer,
 so a change of those names breaks the elaboration of these tasks rather
-than their result. The engine harness can assert one domain alone
-(parameter ``DOMAIN``).
+than their result.
 
 4.1 Clock-enable edges
 ----------------------
@@ -784,6 +774,148 @@ are not part of the design or of any build.
 it does not check. ``count_range`` failed on two further copies: one whose
 commit check accepts a count of 0, and one whose APB port takes a write of
 the count while a commit is being checked.
+
+4.2 Budget of the engine step
+-----------------------------
+
+P1 on ``step_o`` is proved on the engine harness with the outputs of the
+four queues cut into free signals. The script cuts ``accept_o``,
+``step_pair_o``, ``step_o``, ``urgent_o``, ``requested_o``, ``accepted_o``
+and ``denied_o`` of every queue before ``prep`` runs, so no scan logic is
+left in the model and no name inside the scan module is read. The cut must
+come before ``prep``: after it, the optimizer had already merged the pair
+sum of the queue with ``step_o``, and the cut left the two unrelated while
+the contract below read as a tautology.
+
+The engine needs of a queue only the contract below, which the harness
+assumes for the checked domain. Every other queue output stays free. Each
+item is stated on the queue ports, with harness registers that hold the
+queue inputs of the cycle before.
+
+.. list-table:: Queue port contract
+   :header-rows: 1
+
+   * - Item
+     - Statement
+     - Proved by
+   * - Accepts
+     - ``accept_o`` holds only entries that were pending or bypassed in the
+       cycle before, and every entry bypassed then
+     - ``budget_ports``
+   * - Flags
+     - ``requested_o`` is set exactly when a candidate has a request,
+       ``accepted_o`` exactly when ``accept_o`` is not empty, and the pair
+       of ``step_pair_o`` sums to ``step_o``
+     - ``budget_ports``
+   * - Step
+     - ``step_o`` is the signed sum of the weights of ``granted_i``, each in
+       the direction the entry was accepted (ON for a bypass, else the
+       request), and lies within 6 x 31
+     - ``budget_ports``
+   * - Scan lemma
+     - Unless the cycle before bypassed or its extrema and step were out
+       of range, what ``accept_o`` holds fits ``up``, ``down`` and the
+       windows of the set in use then, with the step and extrema of then
+     - ``budget_scan_certain``, ``_shared``, ``_none`` and ``_urgent``, with
+       their side conditions from ``budget_order`` and ``budget_rotation``
+       and the accept and direction registers of the queue
+
+The scan lemma of the queue tasks concerns the next accept vector and its
+directions, which the queue registers into ``accept_o`` and the step's
+signs in every cycle outside reset. ``budget_ports`` checks the
+registered accepts and signs at the ports. The translation of the lemma
+itself to the ports was argued from the queue source, not proved.
+
+The proof is split by domain (parameter ``DOMAIN``) and by lemma group
+(parameter ``LEMMA``). Each task asserts one group of one domain and
+assumes the groups it needs. The harness keeps ghost registers of the sums
+of the newest 1 to 7 steps of the domain, each the new step plus the sum
+one shorter of the cycle before. The solvers reason over them as values.
+With the same sums written as adder chains over the history, one cover
+query of six sums took over a minute with ``bitwuzla`` and ``yices``, and
+two seconds with ``bitwuzla`` once the sums were free values.
+
+.. list-table:: Lemma groups of the engine step
+   :header-rows: 1
+
+   * - Task
+     - Proves for the domain
+     - Assumes
+   * - ``budget_ports``
+     - The queue port contract less the scan lemma, on one queue from a
+       reset
+     - Nothing
+   * - ``budget_window_0`` to ``_3``
+     - The ghost sums equal the sums of the harness history and lie within
+       *j* x 186, the window sums of the charged check are the step plus a
+       ghost sum, each extremum register *k* of the window unit lies in
+       range, covers the sums of the newest 0 to *k* + 1 steps and equals
+       one of them, and the harness fallback register equals the engine's
+     - The step range
+   * - ``budget_fit_0`` to ``_3``
+     - A set fit bit bounds the weight by the normal ``up`` and
+       ``window_up`` and every ghost sum plus the weight by the normal
+       window budgets
+     - The window group and the flags
+   * - ``budget_grant_0`` to ``_3``
+     - The step is 0 when the domain is frozen or not charged, and
+       otherwise lies between the bounds of the entries accepted in the
+       cycle before
+     - The step item of the contract
+   * - ``budget_engine_0`` to ``_3``
+     - P1 on ``step_o`` (``step_ok`` and ``window_ok`` of
+       ``bdt_formal_window``), every ghost sum within the looser of the two
+       window budgets, and the extrema within 1023
+     - The whole contract, the window, fit and grant groups
+
+The results below were run on this machine while it was heavily shared
+(load average 20 to 77 on 8 cores), outside ``run_formal.py`` except the
+first row, with the same scripts as the tasks.
+
+.. list-table:: Runs of the engine step
+   :header-rows: 1
+
+   * - Task or check
+     - Engine
+     - Seconds
+     - Result
+   * - ``budget_engine`` (former task, scan checks cut, final scan)
+     - ``smtbmc bitwuzla``, k = 2
+     - 1229
+     - TIMEOUT: base case passed, induction step open
+   * - ``budget_ports``
+     - ``smtbmc bitwuzla``, k = 1
+     - 86
+     - PASS
+   * - ``budget_grant_0``, revision before the ghost sums
+     - ``smtbmc bitwuzla``, k = 1
+     - About 140
+     - PASS
+   * - ``budget_window_0``, extrema stated over adder chains
+     - ``smtbmc bitwuzla``, k = 1, and ``abc pdr``
+     - 300 to 900
+     - Stopped open
+   * - ``budget_fit_0``, same form
+     - ``smtbmc bitwuzla``, k = 1
+     - 900
+     - TIMEOUT, base case passed
+   * - ``budget_engine_0``, same form
+     - ``smtbmc bitwuzla``, k = 1
+     - 900
+     - TIMEOUT, base case passed
+   * - Window unit alone, extremum 2 given 0 and 1
+     - ``smtbmc bitwuzla``, k = 1
+     - 13
+     - PASS
+   * - Window unit alone, extremum 5 given 0 to 4
+     - ``smtbmc bitwuzla`` and ``yices``, k = 1
+     - 600
+     - TIMEOUT
+
+The ghost-sum form of the window, fit and engine groups was started at the
+end of the round and had not finished. Domains 1 to 3 were not run. P1 on
+``step_o`` therefore stays undecided, and every group except
+``budget_ports`` is listed in ``known_failures.list``.
 
 5. Runs and results
 ===================

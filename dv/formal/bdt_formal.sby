@@ -40,8 +40,24 @@ budget_scan_certain queue     kind_bw
 budget_scan_shared  queue     kind_bw
 budget_scan_none    queue     kind_bw
 budget_scan_urgent  queue     kind_bw
+budget_ports        port      kind_bw
 budget_order        engine    kind_short
-budget_engine       engine    kind_bw2
+budget_window_0     engine    kind_bw
+budget_window_1     engine    kind_bw
+budget_window_2     engine    kind_bw
+budget_window_3     engine    kind_bw
+budget_fit_0        engine    kind_bw
+budget_fit_1        engine    kind_bw
+budget_fit_2        engine    kind_bw
+budget_fit_3        engine    kind_bw
+budget_grant_0      engine    kind_bw
+budget_grant_1      engine    kind_bw
+budget_grant_2      engine    kind_bw
+budget_grant_3      engine    kind_bw
+budget_engine_0     engine    kind_bw
+budget_engine_1     engine    kind_bw
+budget_engine_2     engine    kind_bw
+budget_engine_3     engine    kind_bw
 budget              budget    kind_two
 edges_avail         avail     pdr
 edges_free          avail     pdr
@@ -135,8 +151,24 @@ budget_scan_certain: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt
 budget_scan_shared: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=9 -G CASE=1
 budget_scan_none:   read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=9 -G CASE=2
 budget_scan_urgent: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=9 -G CASE=3
-budget_order:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=3
-budget_engine:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=0
+budget_ports:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue_port
+budget_order:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=3 -G DOMAIN=4
+budget_window_0:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=1 -G DOMAIN=0
+budget_window_1:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=1 -G DOMAIN=1
+budget_window_2:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=1 -G DOMAIN=2
+budget_window_3:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=1 -G DOMAIN=3
+budget_fit_0:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=2 -G DOMAIN=0
+budget_fit_1:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=2 -G DOMAIN=1
+budget_fit_2:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=2 -G DOMAIN=2
+budget_fit_3:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=2 -G DOMAIN=3
+budget_grant_0:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=4 -G DOMAIN=0
+budget_grant_1:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=4 -G DOMAIN=1
+budget_grant_2:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=4 -G DOMAIN=2
+budget_grant_3:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=4 -G DOMAIN=3
+budget_engine_0:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=0 -G DOMAIN=0
+budget_engine_1:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=0 -G DOMAIN=1
+budget_engine_2:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=0 -G DOMAIN=2
+budget_engine_3:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=0 -G DOMAIN=3
 budget:             read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=1 -G ASSUME_EDGES=1 -G ASSUME_STEP=1 -G ASSUME_ENGINE=1
 edges_avail:        read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_avail
 edges_free:         read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_avail -G ENGINE_RULES=0 -G COUNT_RANGE=0
@@ -158,7 +190,10 @@ b2_last:            read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_
 b2_aging:           read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2 -G SHARED=0 -G FREE_AGING=1
 b2_free:            read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2 -G SHARED=0 -G LEVEL=0 -G FREE_ORDER=1 -G FREE_AGING=1
 b2_cover:           read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2 -G SHARED=0 -G COVER=1
+engine:             hierarchy -top bdt_formal_engine
+engine:             cutpoint -noscopeinfo w:*u_queue.accept_o w:*u_queue.step_pair_o w:*u_queue.step_o w:*u_queue.urgent_o w:*u_queue.requested_o w:*u_queue.accepted_o w:*u_queue.denied_o
 engine:             prep -top bdt_formal_engine
+port:               prep -top bdt_formal_queue_port
 queue:              prep -top bdt_formal_queue
 gates:              prep -top bdt_formal_gates
 avail:              prep -top bdt_formal_avail
@@ -169,8 +204,6 @@ requests:           prep -top bdt_formal_harness
 step:               prep -top bdt_formal_harness
 p5:                 prep -top bdt_formal_harness
 hcov:               prep -top bdt_formal_harness
-budget_engine:      flatten
-budget_engine:      cutpoint -noscopeinfo w:*u_scan.slot_over w:*u_scan.urgent_pass
 budget_first:       flatten
 budget_first:       cutpoint -noscopeinfo w:*u_scan.slot_over
 budget_head:        flatten
@@ -214,6 +247,7 @@ bdt_formal_window.sv
 bdt_formal_harness.sv
 bdt_formal_b2.sv
 bdt_formal_engine.sv
+bdt_formal_queue_port.sv
 bdt_formal_gates.sv
 bdt_formal_queue.sv
 bdt_formal_avail.sv

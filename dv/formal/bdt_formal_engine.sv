@@ -345,18 +345,20 @@ module bdt_formal_engine
     // Sums of the newest 1 to 7 steps, kept in registers beside the history.
     // Each is the new step plus the sum one shorter of the cycle before, so
     // the solver reasons over them as values rather than as adder chains.
-    sum_t [Past:0] recent_sum_q;
+    sum_t [Past:1] recent_sum_q;
+    sum_t [Past:0] recent_sum;
 
     always_ff @(posedge clk_i or negedge rst_n) begin
       if (!rst_n) begin
         recent_sum_q <= '0;
       end else begin
-        recent_sum_q[0] <= '0;
         for (int unsigned j = 1; j <= Past; j++) begin
-          recent_sum_q[j] <= queue_step + recent_sum_q[j-1];
+          recent_sum_q[j] <= queue_step + recent_sum[j-1];
         end
       end
     end
+
+    assign recent_sum = {recent_sum_q, sum_t'(0)};
 
     // The same sums straight from the history, nested from the oldest step
     // inward, and the window sums of the charged checks as bdt_formal_window
@@ -454,7 +456,7 @@ module bdt_formal_engine
                     && recent_sum_q[j] >= -sum_t'(j * StepMax);
       end
       for (int unsigned j = 2; j <= WindowLength; j++) begin
-        window_match[j] = window_sum[j] == queue_step + recent_sum_q[j-1];
+        window_match[j] = window_sum[j] == queue_step + recent_sum[j-1];
       end
       for (int unsigned k = 0; k < Older; k++) begin
         extrema_range[k] = engine_max[k] >= sum_t'(0)
@@ -464,8 +466,8 @@ module bdt_formal_engine
         max_attained[k]  = engine_max[k] == '0;
         min_attained[k]  = engine_min[k] == '0;
         for (int unsigned j = 0; j <= Older; j++) begin
-          max_cover[k][j] = j > k + 1 || engine_max[k] >= recent_sum_q[j];
-          min_cover[k][j] = j > k + 1 || engine_min[k] <= recent_sum_q[j];
+          max_cover[k][j] = j > k + 1 || engine_max[k] >= recent_sum[j];
+          min_cover[k][j] = j > k + 1 || engine_min[k] <= recent_sum[j];
           if (j >= 1 && j <= k + 1) begin
             max_attained[k] |= engine_max[k] == recent_sum_q[j];
             min_attained[k] |= engine_min[k] == recent_sum_q[j];
@@ -526,10 +528,8 @@ module bdt_formal_engine
         assume (contract_range);
         if (LEMMA == LemmaFit || LEMMA == LemmaBudget) assume (contract_flags);
         if (LEMMA == LemmaGrant || LEMMA == LemmaBudget) assume (contract_step);
-        if (LEMMA == LemmaBudget) begin
-          assume (contract_accept);
-          assume (contract_scan);
-        end
+        if (LEMMA == LemmaGrant || LEMMA == LemmaBudget) assume (contract_accept);
+        if (LEMMA == LemmaBudget) assume (contract_scan);
 
         if (LEMMA == LemmaWindow) begin
           assert (sum_match == '1);
