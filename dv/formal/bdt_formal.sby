@@ -88,8 +88,6 @@ kind_one: mode prove
 kind_one: depth 1
 kind_bw: mode prove
 kind_bw: depth 1
-kind_bw2: mode prove
-kind_bw2: depth 2
 kind_two: mode prove
 kind_two: depth 2
 long: mode bmc
@@ -108,7 +106,6 @@ pdr: abc pdr
 kind_short: smtbmc yices
 kind_one: smtbmc yices
 kind_bw: smtbmc bitwuzla
-kind_bw2: smtbmc bitwuzla
 kind_two: smtbmc yices
 long: abc bmc3
 cover: smtbmc yices
