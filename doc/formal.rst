@@ -870,7 +870,7 @@ two seconds with ``bitwuzla`` once the sums were free values.
 
 The results below were run on this machine while it was heavily shared
 (load average 20 to 77 on 8 cores). The rows of ``budget_engine``,
-``budget_ports``, ``budget_order`` and ``budget_grant_0`` are from
+``budget_ports``, ``budget_order`` and the grant group are from
 ``run_formal.py``, the others
 from runs outside it with the same scripts as the tasks.
 
@@ -893,19 +893,23 @@ from runs outside it with the same scripts as the tasks.
      - ``smtbmc yices``, k = 3
      - 23
      - PASS
-   * - ``budget_grant_0``
+   * - ``budget_grant_0`` to ``budget_grant_3``
      - ``smtbmc bitwuzla``, k = 1
-     - 62
+     - 62, 216, 46 and 43
      - PASS
-   * - ``budget_window_0``, extrema stated over adder chains
+   * - ``budget_window_0``
+     - ``smtbmc bitwuzla``, k = 1
+     - 275
+     - PASS
+   * - ``budget_window_0``, earlier forms with the extrema over adder chains
      - ``smtbmc bitwuzla``, k = 1, and ``abc pdr``
      - 300 to 900
      - Stopped open
-   * - ``budget_fit_0``, same form
+   * - ``budget_fit_0``, extrema over adder chains
      - ``smtbmc bitwuzla``, k = 1
      - 900
      - TIMEOUT, base case passed
-   * - ``budget_engine_0``, same form
+   * - ``budget_engine_0``, extrema over adder chains
      - ``smtbmc bitwuzla``, k = 1
      - 900
      - TIMEOUT, base case passed
@@ -918,10 +922,11 @@ from runs outside it with the same scripts as the tasks.
      - 600
      - TIMEOUT
 
-The ghost-sum form of the window, fit and engine groups was started at the
-end of the round and had not finished. Domains 1 to 3 were not run. P1 on
-``step_o`` therefore stays undecided, and every group except
-``budget_ports`` is listed in ``known_failures.list``.
+With the ghost sums, the window group of domain 0 is proved in 275
+seconds. The fit and budget groups of domain 0 in the ghost-sum form were
+still open after about ten minutes when the round ended, and the fit and
+budget groups of domains 1 to 3 were not run. P1 on ``step_o`` therefore
+stays undecided, and those tasks are listed in ``known_failures.list``.
 
 5. Runs and results
 ===================
@@ -1738,9 +1743,10 @@ The following is not proved, or is proved only in part.
 
 * P1 on ``step_o`` is not proved. The engine step is split by domain and
   lemma group with the queue outputs cut to their port contract (Section
-  4.2). ``budget_ports`` and ``budget_order`` pass, ``budget_grant_0``
-  passes, and the window, fit and budget groups of domain 0 were
-  undecided when the round ended. Domains 1 to 3 were not run. The
+  4.2). ``budget_ports``, ``budget_order``, the grant group of every domain and
+  the window group of domain 0 pass. The fit and budget groups of domain 0
+  were undecided when the round ended, and those of domains 1 to 3 were
+  not run. The
   former monolithic ``budget_engine`` timed out at 1229 seconds on the
   final scan with its base case at k = 2 passed, and was replaced by the
   per-domain tasks. The link from the scan lemma of the queue tasks to the
