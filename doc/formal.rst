@@ -870,8 +870,8 @@ two seconds with ``bitwuzla`` once the sums were free values.
 
 The results below were run on this machine while it was heavily shared
 (load average 20 to 77 on 8 cores). The rows of ``budget_engine``,
-``budget_ports``, ``budget_order`` and the grant group are from
-``run_formal.py``, the others
+``budget_ports``, ``budget_order``, the grant group and the window group of
+domains 1 and 2 are from ``run_formal.py``, the others
 from runs outside it with the same scripts as the tasks.
 
 .. list-table:: Runs of the engine step
@@ -897,10 +897,18 @@ from runs outside it with the same scripts as the tasks.
      - ``smtbmc bitwuzla``, k = 1
      - 62, 216, 46 and 43
      - PASS
-   * - ``budget_window_0``
+   * - ``budget_window_0`` to ``budget_window_2``
      - ``smtbmc bitwuzla``, k = 1
-     - 275
+     - 275, 214 and 196
      - PASS
+   * - ``budget_engine_0``
+     - ``smtbmc bitwuzla``, k = 1
+     - 641
+     - PASS
+   * - ``budget_fit_0``
+     - ``smtbmc bitwuzla``, k = 1
+     - Over 900
+     - Open when the round ended, base case passed
    * - ``budget_window_0``, earlier forms with the extrema over adder chains
      - ``smtbmc bitwuzla``, k = 1, and ``abc pdr``
      - 300 to 900
@@ -922,11 +930,12 @@ from runs outside it with the same scripts as the tasks.
      - 600
      - TIMEOUT
 
-With the ghost sums, the window group of domain 0 is proved in 275
-seconds. The fit and budget groups of domain 0 in the ghost-sum form were
-still open after about ten minutes when the round ended, and the fit and
-budget groups of domains 1 to 3 were not run. P1 on ``step_o`` therefore
-stays undecided, and those tasks are listed in ``known_failures.list``.
+With the ghost sums, the window group of domains 0 to 2 and the budget
+group of domain 0 are proved. P1 on ``step_o`` of domain 0 therefore holds
+given the fit group of domain 0, which was still open after 15 minutes
+when the round ended. The window group of domain 3 and the fit and budget
+groups of domains 1 to 3 were not run. P1 on ``step_o`` stays undecided,
+and those tasks are listed in ``known_failures.list``.
 
 5. Runs and results
 ===================
@@ -1743,10 +1752,11 @@ The following is not proved, or is proved only in part.
 
 * P1 on ``step_o`` is not proved. The engine step is split by domain and
   lemma group with the queue outputs cut to their port contract (Section
-  4.2). ``budget_ports``, ``budget_order``, the grant group of every domain and
-  the window group of domain 0 pass. The fit and budget groups of domain 0
-  were undecided when the round ended, and those of domains 1 to 3 were
-  not run. The
+  4.2). ``budget_ports``, ``budget_order``, the grant group of every domain,
+  the window group of domains 0 to 2 and the budget group of domain 0
+  pass. The fit group of domain 0 was undecided when the round ended, and
+  the window group of domain 3 and the fit and budget groups of domains 1
+  to 3 were not run. The
   former monolithic ``budget_engine`` timed out at 1229 seconds on the
   final scan with its base case at k = 2 passed, and was replaced by the
   per-domain tasks. The link from the scan lemma of the queue tasks to the
