@@ -53,7 +53,10 @@ harness by the task named in Section 4. The harness tops are listed below.
      - The units wired as at the top level, properties P1 to P6, covers
    * - ``bdt_formal_engine``
      - The engine alone on free requests, OFF states, hints, freezes and
-       fallbacks, with the lemmas of the budget proof
+       fallbacks, with its queue outputs cut free, for the budget of the
+       engine step
+   * - ``bdt_formal_queue_port``
+     - One domain queue with every input free, for its port contract
    * - ``bdt_formal_queue``
      - One domain queue with every input and register free, for the scan
        lemmas
@@ -89,6 +92,8 @@ The files below are all in ``dv/formal``.
      - Full harness
    * - ``bdt_formal_engine.sv``
      - Engine harness and budget lemmas
+   * - ``bdt_formal_queue_port.sv``
+     - Queue harness for the port contract
    * - ``bdt_formal_queue.sv``
      - Queue harness for the scan lemmas
    * - ``bdt_formal_gates.sv``
@@ -485,14 +490,10 @@ lemmas establish the same step one slot at a time for the new queue only.
 The equivalence is therefore not proved, and the new queue rests on the
 scan lemmas and on the reference scan that every simulation bench checks.
 
-The budget group (``budget_engine``) then takes the scan lemma as given.
-Its script cuts the queue's check results (``slot_over`` and
-``urgent_pass``) into free signals with ``cutpoint``, so the solver sees the step and window
-arithmetic only. The cut design allows every acceptance the real one
-allows, and the assumed lemmas constrain it, so a proof on it holds for
-the design. A lemma proved by one task is assumed by another only when the
-proving task covers the same or a larger set of input sequences. The table
-lists the tasks and what each one assumes.
+The budget of the engine step takes the scan lemma as given at the ports
+of each queue, with the queue's outputs cut free (Section 4.2). A lemma
+proved by one task is assumed by another only when the proving task covers
+the same or a larger set of input sequences. The table lists the tasks and what each one assumes.
 
 .. list-table:: Tasks and their lemmas
    :header-rows: 1
@@ -558,26 +559,15 @@ lists the tasks and what each one assumes.
        in use
      - Their own side conditions (table above)
    * - ``budget_order``
-     - Engine
+     - Engine, queue outputs cut
      - The side conditions of the scan lemmas: at most one urgent entry per
-       domain while it scans, and every order copy is a permutation
-     - The step tree, the heads and the rotated copy (``budget_rotation``)
-   * - ``budget_engine``
-     - Engine, scan checks cut
-     - P1 on ``step_o``: every charged step within ``up`` and ``down`` and
-       every suffix of 1 to 8 steps within the window budgets of the set S1
-       used (the fallback input of two cycles before). Invariants: the
-       engine's history and extrema match the harness history, the
-       suffixes of the history alone lie within the looser budgets, the
-       harness fallback register matches the engine's, the scan-order
-       copies equal the live classes from the second cycle after a reset
-       (and no fit bit is set before), the step of cycle *t* lies between
-       the bounds accepted in *t* - 1 (0 when the domain is frozen), a
-       charged step after a bypass is the bypassed weight, and the
-       registered fit bits imply both window checks of the bypass
-     - The step tree, the heads and the rotated copy
-       (``budget_rotation``), the side conditions
-       (``budget_order``) and the scan lemma (``budget_scan_*``)
+       domain at the queue inputs, and every order copy is a permutation
+     - Nothing
+   * - ``budget_ports`` to ``budget_engine_3``
+     - Queue ports, engine with queue outputs cut
+     - P1 on ``step_o``, domain by domain (Section 4.2)
+     - The scan lemma (``budget_scan_*``) and its side conditions
+       (``budget_order``, ``budget_rotation``)
    * - ``budget``
      - Full
      - P1 at the clock enables, with the invariants that the clock-enable
@@ -585,7 +575,7 @@ lists the tasks and what each one assumes.
        charged at the clock enables exactly when it was charged at S2 one
        cycle before
      - P2 (``edges_avail``), P6 (``step``) and P1 on ``step_o``
-       (``budget_engine``)
+       (``budget_engine_0`` to ``budget_engine_3``, undecided)
 
 P5 is asserted in safety form: the request shadow counts the cycles since
 each open request was registered, and the assertion holds the count below
@@ -645,12 +635,12 @@ two-request case of Section 6 breaks P5 inside the class of Section 7.12 of
 the interface specification, so the induction is run over the restated
 class of Section 6, and it is still open there.
 
-The engine lemmas read registers and signals inside ``bdt_adm_queue``,
-``bdt_adm_window`` and ``bdt_adm_bypass`` by hierarchical name, and the
-availability invariants read the gating state machines and the sequencer,
+The engine lemmas read the order copy of ``bdt_adm_queue``, the extrema
+registers of ``bdt_adm_window`` and the fit bits of ``bdt_adm_bypass`` by
+hierarchical name, and no signal of the scan module. The availability
+invariants read the gating state machines and the sequencer,
 so a change of those names breaks the elaboration of these tasks rather
-than their result. The engine harness can assert one domain alone
-(parameter ``DOMAIN``).
+than their result.
 
 4.1 Clock-enable edges
 ----------------------
@@ -811,6 +801,168 @@ it does not check. ``count_range`` failed on two further copies: one whose
 commit check accepts a count of 0, and one whose APB port takes a write of
 the count while a commit is being checked.
 
+4.2 Budget of the engine step
+-----------------------------
+
+P1 on ``step_o`` is proved on the engine harness with the outputs of the
+four queues cut into free signals. The script cuts ``accept_o``,
+``step_pair_o``, ``step_o``, ``urgent_o``, ``requested_o``, ``accepted_o``
+and ``denied_o`` of every queue before ``prep`` runs, so no scan logic is
+left in the model and no name inside the scan module is read. The cut must
+come before ``prep``: after it, the optimizer had already merged the pair
+sum of the queue with ``step_o``, and the cut left the two unrelated while
+the contract below read as a tautology.
+
+The engine needs of a queue only the contract below, which the harness
+assumes for the checked domain. Every other queue output stays free. Each
+item is stated on the queue ports, with harness registers that hold the
+queue inputs of the cycle before.
+
+.. list-table:: Queue port contract
+   :header-rows: 1
+
+   * - Item
+     - Statement
+     - Proved by
+   * - Accepts
+     - ``accept_o`` holds only entries that were pending or bypassed in the
+       cycle before, and every entry bypassed then
+     - ``budget_ports``
+   * - Flags
+     - ``requested_o`` is set exactly when a candidate has a request,
+       ``accepted_o`` exactly when ``accept_o`` is not empty, and the pair
+       of ``step_pair_o`` sums to ``step_o``
+     - ``budget_ports``
+   * - Step
+     - ``step_o`` is the signed sum of the weights of ``granted_i``, each in
+       the direction the entry was accepted (ON for a bypass, else the
+       request), and lies within 6 x 31
+     - ``budget_ports``
+   * - Scan lemma
+     - Unless the cycle before bypassed or its extrema and step were out
+       of range, what ``accept_o`` holds fits ``up``, ``down`` and the
+       windows of the set in use then, with the step and extrema of then
+     - ``budget_scan_certain``, ``_shared``, ``_none`` and ``_urgent``, with
+       their side conditions from ``budget_order`` and ``budget_rotation``
+       and the accept and direction registers of the queue
+
+The scan lemma of the queue tasks concerns the next accept vector and its
+directions, which the queue registers into ``accept_o`` and the step's
+signs in every cycle outside reset. ``budget_ports`` checks the
+registered accepts and signs at the ports. The translation of the lemma
+itself to the ports was argued from the queue source, not proved.
+
+The proof is split by domain (parameter ``DOMAIN``) and by lemma group
+(parameter ``LEMMA``). Each task asserts one group of one domain and
+assumes the groups it needs. The harness keeps ghost registers of the sums
+of the newest 1 to 7 steps of the domain, each the new step plus the sum
+one shorter of the cycle before. The solvers reason over them as values.
+With the same sums written as adder chains over the history, one cover
+query of six sums took over a minute with ``bitwuzla`` and ``yices``, and
+two seconds with ``bitwuzla`` once the sums were free values.
+
+.. list-table:: Lemma groups of the engine step
+   :header-rows: 1
+
+   * - Task
+     - Proves for the domain
+     - Assumes
+   * - ``budget_ports``
+     - The queue port contract less the scan lemma, on one queue from a
+       reset
+     - Nothing
+   * - ``budget_window_0`` to ``_3``
+     - The ghost sums equal the sums of the harness history and lie within
+       *j* x 186, the window sums of the charged check are the step plus a
+       ghost sum, each extremum register *k* of the window unit lies in
+       range, covers the sums of the newest 0 to *k* + 1 steps and equals
+       one of them, and the harness fallback register equals the engine's
+     - The step range
+   * - ``budget_fit_0`` to ``_3``
+     - A set fit bit bounds the weight by the normal ``up`` and
+       ``window_up`` and every ghost sum plus the weight by the normal
+       window budgets
+     - The window group and the flags
+   * - ``budget_grant_0`` to ``_3``
+     - The step is 0 when the domain is frozen or not charged, and
+       otherwise lies between the bounds of the entries accepted in the
+       cycle before
+     - The step item of the contract
+   * - ``budget_engine_0`` to ``_3``
+     - P1 on ``step_o`` (``step_ok`` and ``window_ok`` of
+       ``bdt_formal_window``), every ghost sum within the looser of the two
+       window budgets, and the extrema within 1023
+     - The whole contract, the window, fit and grant groups
+
+The results below were run on this machine while it was heavily shared
+(load average 20 to 77 on 8 cores). The rows of ``budget_engine``,
+``budget_ports``, ``budget_order``, the grant group and the window group of
+domains 1 and 2 are from ``run_formal.py``, the others
+from runs outside it with the same scripts as the tasks.
+
+.. list-table:: Runs of the engine step
+   :header-rows: 1
+
+   * - Task or check
+     - Engine
+     - Seconds
+     - Result
+   * - ``budget_engine`` (former task, scan checks cut, final scan)
+     - ``smtbmc bitwuzla``, k = 2
+     - 1229
+     - TIMEOUT: base case passed, induction step open
+   * - ``budget_ports``
+     - ``smtbmc bitwuzla``, k = 1
+     - 43
+     - PASS
+   * - ``budget_order``
+     - ``smtbmc yices``, k = 3
+     - 23
+     - PASS
+   * - ``budget_grant_0`` to ``budget_grant_3``
+     - ``smtbmc bitwuzla``, k = 1
+     - 62, 216, 46 and 43
+     - PASS
+   * - ``budget_window_0`` to ``budget_window_2``
+     - ``smtbmc bitwuzla``, k = 1
+     - 275, 214 and 196
+     - PASS
+   * - ``budget_engine_0``
+     - ``smtbmc bitwuzla``, k = 1
+     - 641
+     - PASS
+   * - ``budget_fit_0``
+     - ``smtbmc bitwuzla``, k = 1
+     - Over 900
+     - Open when the round ended, base case passed
+   * - ``budget_window_0``, earlier forms with the extrema over adder chains
+     - ``smtbmc bitwuzla``, k = 1, and ``abc pdr``
+     - 300 to 900
+     - Stopped open
+   * - ``budget_fit_0``, extrema over adder chains
+     - ``smtbmc bitwuzla``, k = 1
+     - 900
+     - TIMEOUT, base case passed
+   * - ``budget_engine_0``, extrema over adder chains
+     - ``smtbmc bitwuzla``, k = 1
+     - 900
+     - TIMEOUT, base case passed
+   * - Window unit alone, extremum 2 given 0 and 1
+     - ``smtbmc bitwuzla``, k = 1
+     - 13
+     - PASS
+   * - Window unit alone, extremum 5 given 0 to 4
+     - ``smtbmc bitwuzla`` and ``yices``, k = 1
+     - 600
+     - TIMEOUT
+
+With the ghost sums, the window group of domains 0 to 2 and the budget
+group of domain 0 are proved. P1 on ``step_o`` of domain 0 therefore holds
+given the fit group of domain 0, which was still open after 15 minutes
+when the round ended. The window group of domain 3 and the fit and budget
+groups of domains 1 to 3 were not run. P1 on ``step_o`` stays undecided,
+and those tasks are listed in ``known_failures.list``.
+
 5. Runs and results
 ===================
 
@@ -867,12 +1019,15 @@ decided task it leaves to the full run, with the reason from ``ci.list``.
 missing from ``ci.list`` or a listed task does not exist.
 
 The CI set holds the scan lemma tasks (``budget_prefix`` to
-``budget_scan_urgent``, 37 tasks), ``budget_order``, ``budget``,
+``budget_scan_urgent``, 37 tasks), ``budget_ports``, ``budget_order``,
+``budget``,
 ``requests_grant``, ``available``, ``edges_avail``, ``edges_free``,
 ``edges_cover``, ``count_range``, ``step``, ``latency_case``,
-``latency_urgent``, ``b2_first`` and ``b2_last``, 50 tasks in all.
-``latency_urgent`` joined the set after the CI run below and was run alone
-(Section 6). ``requests_open`` and ``requests_kept``,
+``latency_urgent``, ``b2_first`` and ``b2_last``, 51 tasks in all.
+``budget_ports`` and ``latency_urgent`` joined the set after the CI run
+below and were run alone (Sections 4.2 and 6). The other engine step tasks
+of Section 4.2 run only in the full run. ``requests_open`` and
+``requests_kept``,
 which take about 10 minutes each alone, the four cover tasks, ``b2_aging``
 and the failing ``latency_pair`` run only in the full run, and the
 undecided tasks are reported from the list.
@@ -901,7 +1056,7 @@ tasks of the full harness, and a time-out after frame 50 for ``latency``.
 (Section 9). The rows of ``latency_pair`` and ``aging_limit`` are from runs
 on the design with the shared scan module of the admission queue
 (``bdt_adm_scan``), and those of ``b2_aging`` and ``b2_cover`` from runs on
-the queue just before it. ``budget_engine`` was not run on the final scan.
+the queue just before it. The engine step tasks are given with their runs in Section 4.2.
 Seconds are the solver's wall-clock time on a shared machine.
 
 .. Generated by run_formal.py from the last logged run of each task, merged with
@@ -1100,16 +1255,23 @@ Seconds are the solver's wall-clock time on a shared machine.
      - unbounded (k = 1)
      - 7
      - PASS
+   * - ``budget_ports``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 43
+     - PASS
    * - ``budget_order``
      - smtbmc yices
      - unbounded (k = 3)
-     - 13
+     - 23
      - PASS
-   * - ``budget_engine``
+   * - ``budget_window_0`` to ``budget_window_3``, ``budget_fit_0`` to
+       ``budget_fit_3``, ``budget_grant_0`` to ``budget_grant_3``,
+       ``budget_engine_0`` to ``budget_engine_3``
      - smtbmc bitwuzla
-     - unbounded (k = 2)
-     - 1201
-     - UNDECIDED, known (TIMEOUT), last step checked base case passed, induction step open
+     - unbounded (k = 1)
+     - See Section 4.2
+     - See Section 4.2
    * - ``budget``
      - smtbmc yices
      - unbounded (k = 2)
@@ -1726,21 +1888,27 @@ that every sub-clock fall is the step of the OFF grant before it.
 
 The following is not proved, or is proved only in part.
 
-* P1 on ``step_o`` is not proved. The bypass case of Section 6 broke the
-  lower window before the fit bit took its lower term. With the scan lemma
-  of the first position-order scan assumed, ``budget_engine`` passed its
-  base case at k = 2 and its induction step was open at its time-out of 20
-  minutes (``smtbmc bitwuzla``). It has not been run on the final scan.
-  Every other link is proved: P2 (``edges_avail``), the scan lemmas on one
-  queue and their side conditions in the engine, the step match P6 and the
-  step from the engine to the clock enables (``budget``), all with free
-  fallback and the progressive row. ``budget`` assumes P1 on ``step_o``, so
-  it carries the same gap.
+* P1 on ``step_o`` is not proved. The engine step is split by domain and
+  lemma group with the queue outputs cut to their port contract (Section
+  4.2). ``budget_ports``, ``budget_order``, the grant group of every domain,
+  the window group of domains 0 to 2 and the budget group of domain 0
+  pass. The fit group of domain 0 was undecided when the round ended, and
+  the window group of domain 3 and the fit and budget groups of domains 1
+  to 3 were not run. The
+  former monolithic ``budget_engine`` timed out at 1229 seconds on the
+  final scan with its base case at k = 2 passed, and was replaced by the
+  per-domain tasks. The link from the scan lemma of the queue tasks to the
+  ports is argued from the queue source, not proved. Every other link is
+  proved: P2 (``edges_avail``), the scan lemmas on one queue and their side
+  conditions in the engine, the step match P6 and the step from the engine
+  to the clock enables (``budget``), all with free fallback and the
+  progressive row. ``budget`` assumes P1 on ``step_o``, so it carries the
+  same gap.
 * The position-order scan is not proved equivalent to the scan it
   replaced (Section 4): the check of the final queue at *N* = 6 timed out
   with ``smtbmc yices`` and ``abc pdr``. The scan lemmas prove what the
   budget needs from it with the extrema up to 1023, the range that
-  ``budget_engine`` asserts.
+  ``budget_engine_0`` to ``budget_engine_3`` assert.
 * P2 is proved on the availability interface alone (``edges_avail``)
   under the grant rules of ``requests_grant`` and the count range of
   ``count_range`` (Section 4.1). ``requests_grant`` proves the grant rules
