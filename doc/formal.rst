@@ -1024,18 +1024,18 @@ The CI set holds the scan lemma tasks (``budget_prefix`` to
 ``requests_grant``, ``available``, ``edges_avail``, ``edges_free``,
 ``edges_cover``, ``count_range``, ``step``, ``latency_case``,
 ``latency_urgent``, ``b2_first`` and ``b2_last``, 51 tasks in all.
-``budget_ports`` and ``latency_urgent`` joined the set after the CI run
-below and were run alone (Sections 4.2 and 6). The other engine step tasks
-of Section 4.2 run only in the full run. ``requests_open`` and
+The other engine step tasks of Section 4.2 run only in the full run. ``requests_open`` and
 ``requests_kept``,
 which take about 10 minutes each alone, the four cover tasks, ``b2_aging``
 and the failing ``latency_pair`` run only in the full run, and the
 undecided tasks are reported from the list.
 
-The CI set was run on the final scan through ``make formal-ci
+The CI set of 51 tasks was run whole in ``.ci/run`` on a clean clone, at
+eight jobs beside a synthesis run. All 51 passed, and the run took 661
+seconds against its budget of 840. An earlier run of the 49 tasks before
+``budget_ports`` and ``latency_urgent``, through ``make formal-ci
 FORMAL_JOBS=4`` on a machine shared with other work (load average 5 to 18
-on 8 cores during the run). All 49 tasks passed, and the run took 471
-seconds against its budget of 840. The scan lemma tasks took 3 to 234
+on 8 cores during the run), passed in 471 seconds. The scan lemma tasks took 3 to 234
 seconds each, the longest being ``budget_scan_shared`` (234), and the
 longest tasks of the set were ``b2_last`` (227) and ``b2_first`` (220).
 Two runs before it failed. In the first, with nothing cut in the slot

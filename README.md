@@ -129,13 +129,14 @@ given as bench / test.
 | Droops of 3 or more samples caught | 9,157 of 9,157 and 9,148 of 9,148 on two seeds | every one | `make test` (droop / droops) |
 | Worst per-cycle current step per domain on the power-virus trace | at least 4.00 times lower than ungoverned (domain 5), in both shipped builds | at least 3 times lower | `make test` (virus / power_virus, virus_reduced / power_virus) |
 | Last grant of the review's shared-module case at 4 domains and 6 entries | 41 cycles from request | 48 cycles | `make test` (adm_b2 / b2_shared, top_b2 / b2_shared_latency) |
-| Grant latency at 4 domains and 6 entries | fails inside the class of the interface, Section 7.12: a request behind another starved request is still open after 48 cycles at aging threshold 39 (known issues) | at most 48 cycles, proved to depth 60 | `make formal` (latency_pair, latency) |
+| Grant latency at 4 domains and 6 entries | not met for every request: a request behind another starved request is still open after 48 cycles at aging threshold 39, and no threshold is known at which every request meets 48 cycles; the class of the interface, Section 7.12, is restated per request (*T* + 9 x *Q* <= 39) and its proof is open (known issues) | at most 48 cycles, proved to depth 60 | `make formal` (latency_pair, latency_bound, latency_zero) |
 | Last wake of all 64 modules from deep idle | 36 cycles from demand to `clk_en_o` | within the bound of the interface, Section 7.12 | `make test` (top / wake_all_64) |
 | Progressive walk, first grant to `available_o` | 20 cycles for an L2 bank, 14 for the vector register file | as the interface, Section 10.5 | `make test` (top / prog_walk) |
+| Gate-level netlist of the layout size from unknown register values | 1 passed, 0 failed, 17,954 checks: every bit of every control output known in every cycle from reset, register reset values and read-back, a commit with its interrupt, wakes on demand and hint, all 19 modules woken under the budgets, telemetry peaks equal to the steps seen at the ports; run on the netlist of the tree before the release fields of `ID` and the tick and read copies were added | every control output known after reset | `make gate` |
 | Budgets per cycle and per window in every domain | never exceeded in any test (independent checkers), and every scan equal to a plain scan of the rules in every cycle of every test (assertion `ScanMatchesRules`) | never | `make test` |
 | Configuration change while transitions are pending | every pending request granted once under the new set, budgets held across the swap, both builds | as review O5 | `make test` (top / cfg_o5_commit_pending, top_reduced / cfg_o5_commit_pending) |
 | Line and branch coverage of the RTL | 99.9% of lines and 99.4% of branches over the 188 tests that passed, every cover point hit, with the exclusions of `dv/coverage_exclusions.list` | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
-| Formal CI set | 49 of 49 tasks passed in 460 s at four jobs on a clean clone of the final tree; the other tasks run in `make formal` only, with the undecided and failing ones listed in `dv/formal/known_failures.list` | every task passes or is listed | `make formal-ci FORMAL_JOBS=4` |
+| Formal CI set | 51 of 51 tasks passed in 661 s at eight jobs in one `.ci/run` on a clean clone; the other tasks run in `make formal` only, with the undecided and failing ones listed in `dv/formal/known_failures.list` | every task passes or is listed | `make formal-ci` |
 | Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, in 4,081 s at three jobs on a clean clone of the final tree (a table of deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | `make mutants` |
 
 The worst setup path of each pipeline group at the slow corner is given
@@ -173,11 +174,11 @@ domain.
 
 | Property | Result |
 |---|---|
-| Budgets per cycle and per window, each step charged against the set S1 used | not proved: the scan lemmas of the position-order queue are proved unbounded on one queue (`budget_*` tasks); the engine step (`budget_engine`) is undecided |
+| Budgets per cycle and per window, each step charged against the set S1 used | not proved in full: the scan lemmas of the position-order queue are proved unbounded on one queue; the engine step is split per domain with the queues cut at their ports, and the port contract, the order lemma, the grant lemmas of all four domains, the window lemmas of domains 0 to 2 and the budget lemma of domain 0 are proved unbounded; the fit lemma of domain 0 is undecided and the window lemma of domain 3 and the fit and budget lemmas of domains 1 to 3 were not run (formal document, Section 4.2) |
 | No clock or sub-clock enable rises without a grant of that step | proved, unbounded, on the availability interface with every input free (`edges_avail`, with the grant rules of `requests_grant` and the count range of `count_range`) |
 | Available never high while a sub-clock is off or the clock is settling | proved, unbounded |
 | No request or step lost or granted twice, reversals included | proved, unbounded, in three tasks |
-| Every request granted within 48 cycles, depth 60 | fails: `latency_pair` finds a wait of more than 48 cycles at aging threshold 39; the free task `latency` is undecided after frame 50 |
+| Every request granted within 48 cycles, depth 60 | fails for the class as first stated: `latency_pair` finds a wait of more than 48 cycles at aging threshold 39; for the class restated per request, `latency_urgent` (the urgent scan lemma) is proved, and `latency_bound` (k-induction with wait counters) and `latency_protocol` are undecided |
 | Review case B2 | passes at depth 61 in the identity order, first and last shared position and aging; every queue order, level and threshold checked by enumeration in simulation (705,600 configurations, worst 41 cycles, bench formal_b2), the free formal task undecided |
 
 The power-virus trace (`dv/tests/cases/power_virus_access.hex`) demands and
@@ -189,6 +190,31 @@ illustrative: 20 mohm and 200 pH in series feeding 25 nF per domain at
 40 mA per weight unit. The worst governed step is 16 weight units against
 89 ungoverned, and the worst governed droop 153.3 mV against 361.9 mV
 (`make test`, virus / power_virus).
+
+## Release 1.0
+
+This is release 1.0. The `ID` register reads 0xBD10_1007 in the full build
+and 0xBD10_1000 in the build without the optional units (magic 0xBD,
+release 1.0, 16 domains, build options). The release has every feature of
+the requirements. No test shows data corruption, a hang or a budget
+exceeded, but the release misses the clock target, and the budget and
+latency proofs are incomplete (known issues below).
+
+The table lists what was run on the released tree, with its make target.
+The regression, coverage, formal and mutant figures are those of one
+`.ci/run` on a clean clone with an empty HOME.
+
+| Check | Result on the released tree | Target |
+|---|---|---|
+| Lint, both builds | passed | `make lint` |
+| Elaboration, both builds | passed | `make elab` |
+| Regression with coverage | 188 passed, 1 failed (formal_sim / starved_pair, the listed latency counterexample), 1,866 s | `make test COVERAGE=1` |
+| Coverage | lines 99.9%, branches 99.4%, every cover point hit | `make coverage` |
+| Formal CI set | 51 of 51 tasks passed in 661 s at eight jobs; the undecided and failing tasks of the full run are listed in `dv/formal/known_failures.list` | `make formal-ci` |
+| Mutants | MUTANT_RESULT | `make mutants` |
+| Synthesis | not rerun on the released tree; the figures above are of the tree before the tick and read copies | `make synth` |
+| Layout | not finished (known issues) | `make pnr` |
+| Gate-level check | passed on the netlist of the tree before the release fields of `ID`, not rerun on the released netlist | `make gate` |
 
 ## Known issues
 
@@ -208,28 +234,61 @@ Each line is a known issue of the design as it stands, with its reason.
   took 36,364 cells per queue. The time goes to the gather, the prefix
   network, four 13-bit sign computations per slot and the 24-slot first
   failure. This is listed after two attempts, with the best figures above.
+  A third, time-boxed attempt on the queue alone (`make synth
+  UNIT=bdt_adm_queue`, baseline 23,419 cells and -686.3 ps) tried one
+  clamped binary room per side with two checks per slot (19,191 cells,
+  -957.4 ps, because the binary room put an adder and a clamp after the
+  step tree), per-entry accept masks with a per-group first failure
+  (-748.6 ps) and heads from a tree of two-way selects (24,748 cells,
+  -629.8 ps). None gained 100 ps, so none was kept. The design has to
+  split S1 or take the S2 step out of the same cycle's rooms to meet the
+  clock, which changes the timing of the interface.
 - One admission queue of 12 entries is 23,776 cells, about twice the
   budget of 12,000 cells of the design review (Q4). Most of it is the four
   checks per scan slot, each a 4:2 compression and a 13-bit sign.
-- No layout was run on the design as it stands. The layout size is 152,414
-  cells after synthesis, so `make pnr` lays it out unit by unit
-  (`UNIT=<module>`). A unit alone takes the SDC's port delays of 20% of the
-  period on its internal ports, which makes paths between units look worse
-  than they are. Routed, hold, recovery and removal timing of the block are
-  not known, and `make gate` was not run on the design as it stands.
-- The 48-cycle latency property fails at 4 domains and 6 entries inside
-  the class of the interface specification (Section 7.12): two shared
-  requests kept out by certain modules until the first is urgent leave the
-  second open past 48 cycles at an aging threshold of 39 (formal
-  verification document, Section 6; `make formal` task latency_pair and
-  formal_sim test starved_pair, both listed as known failures). The
-  threshold limit of 39 covers only a request with no eligible request
-  ahead of it, and task aging_limit reaches a wait past 48 cycles at 40.
-  The class of the specification has to be restated before the property
-  can be proved.
-- The budget property is not proved at the engine: the scan lemmas of the
-  position-order queue are proved unbounded, but the history-and-extrema
-  induction step (`budget_engine`) is undecided at its 20-minute time-out.
+- No layout has finished. The layout size is 152,414 cells after
+  synthesis, so `make pnr` lays it out unit by unit (`UNIT=<module>`). Two
+  layouts of the admission queue alone (about 23,000 cells) were started;
+  the first was stopped in clock tree synthesis at about -585 ps, and the
+  second, on a machine at load average 20 to 80, was still in the timing
+  repair of clock tree synthesis after 2.5 hours at -557 ps worst setup
+  slack. A unit alone takes the SDC's port delays of 20% of the period on
+  its internal ports, which makes paths between units look worse than they
+  are. Routed, hold, recovery and removal timing of the block are not
+  known. The layout is listed after two attempts, with the best figure.
+- `make gate` passed on the netlist of the layout size synthesized before
+  the release fields of `ID`, the stuck tick copies and the read copies of
+  the settings were added; it was not rerun on the released netlist. The
+  netlist testbench now expects the release 1.0 `ID` word.
+- The stuck tick copies and the read copies of the settings are there to
+  cut the fanout of the two nets that missed before placement at full size
+  (activity monitors -411.6 ps, APB read -68.3 ps). Their effect has not
+  been measured with `make synth`, so the figures in the path table are
+  those of the design without them.
+- The requirement that every request is granted within 48 cycles is not
+  met for every request at 4 domains and 6 entries. Two shared requests
+  kept out by certain modules until the first is urgent leave the second
+  open past 48 cycles at an aging threshold of 39 (formal verification
+  document, Section 6; `make formal` task latency_pair and formal_sim test
+  starved_pair, both listed as known failures), and with every weight at
+  its budgets a domain serves one request per window, so a request behind
+  five others waits about 48 cycles even at threshold 0. The budgets
+  themselves bound the rate, so this is a limit of the budget rule rather
+  than of the aging logic. The interface specification (Section 7.12)
+  restates the class per request as *T* + 9 x *Q* <= 39. Its proof is open
+  after two attempts with each of two methods: BMC of the whole harness,
+  and k-induction of a reduced harness with wait counters tied to the ages,
+  the urgency register and the window history (`latency_bound`, base case
+  passed, induction step open at its time-out; `latency_protocol` reached
+  frame 9 under abc pdr).
+- The budget property is proved at the engine for part of the domains only.
+  The engine step is split per domain with the queues cut at their ports
+  (formal verification document, Section 4.2). The fit lemma of domain 0
+  (`budget_fit_0`) was open after 18 minutes of induction, and the window
+  lemma of domain 3 and the fit and budget lemmas of domains 1 to 3 have
+  not been run. Moving the scan lemma from the scan's next accept vector to
+  the queue's registered accept output is argued from the queue source and
+  not proved.
 - The equivalence of the rebuilt queue with the per-entry trees it
   replaced is undecided (formal verification document, the section on the
   equivalence check). Behaviour is shown instead by the unchanged
