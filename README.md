@@ -132,12 +132,12 @@ given as bench / test.
 | Grant latency at 4 domains and 6 entries | not met for every request: a request behind another starved request is still open after 48 cycles at aging threshold 39, and no threshold is known at which every request meets 48 cycles; the class of the interface, Section 7.12, is restated per request (*T* + 9 x *Q* <= 39) and its proof is open (known issues) | at most 48 cycles, proved to depth 60 | `make formal` (latency_pair, latency_bound, latency_zero) |
 | Last wake of all 64 modules from deep idle | 36 cycles from demand to `clk_en_o` | within the bound of the interface, Section 7.12 | `make test` (top / wake_all_64) |
 | Progressive walk, first grant to `available_o` | 20 cycles for an L2 bank, 14 for the vector register file | as the interface, Section 10.5 | `make test` (top / prog_walk) |
-| Gate-level netlist of the layout size from unknown register values | 1 passed, 0 failed, 17,954 checks: every bit of every control output known in every cycle from reset, register reset values and read-back, a commit with its interrupt, wakes on demand and hint, all 19 modules woken under the budgets, telemetry peaks equal to the steps seen at the ports; run on the netlist of the tree before the release fields of `ID` and the tick and read copies were added | every control output known after reset | `make gate` |
+| Gate-level netlist of the layout size from unknown register values | 1 passed, 0 failed, 17,954 checks: every bit of every control output known in every cycle from reset, register reset values and read-back, a commit with its interrupt, wakes on demand and hint, all 19 modules woken under the budgets, telemetry peaks equal to the steps seen at the ports, and the release 1.0 `ID` word; netlist of the released tree, compiled in 21 s and run in 45 s in Icarus | every control output known after reset | `make gate` |
 | Budgets per cycle and per window in every domain | never exceeded in any test (independent checkers), and every scan equal to a plain scan of the rules in every cycle of every test (assertion `ScanMatchesRules`) | never | `make test` |
 | Configuration change while transitions are pending | every pending request granted once under the new set, budgets held across the swap, both builds | as review O5 | `make test` (top / cfg_o5_commit_pending, top_reduced / cfg_o5_commit_pending) |
 | Line and branch coverage of the RTL | 99.9% of lines and 99.4% of branches over the 188 tests that passed, every cover point hit, with the exclusions of `dv/coverage_exclusions.list` | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
 | Formal CI set | 51 of 51 tasks passed in 661 s at eight jobs in one `.ci/run` on a clean clone; the other tasks run in `make formal` only, with the undecided and failing ones listed in `dv/formal/known_failures.list` | every task passes or is listed | `make formal-ci` |
-| Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, in 4,081 s at three jobs on a clean clone of the final tree (a table of deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, in 1,616 s at eight jobs in one `.ci/run` on a clean clone (a table of deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | `make mutants` |
 
 The worst setup path of each pipeline group at the slow corner is given
 below, before placement, with an ideal clock, no wire parasitics and input
@@ -211,10 +211,11 @@ The regression, coverage, formal and mutant figures are those of one
 | Regression with coverage | 188 passed, 1 failed (formal_sim / starved_pair, the listed latency counterexample), 1,866 s | `make test COVERAGE=1` |
 | Coverage | lines 99.9%, branches 99.4%, every cover point hit | `make coverage` |
 | Formal CI set | 51 of 51 tasks passed in 661 s at eight jobs; the undecided and failing tasks of the full run are listed in `dv/formal/known_failures.list` | `make formal-ci` |
-| Mutants | MUTANT_RESULT | `make mutants` |
-| Synthesis | not rerun on the released tree; the figures above are of the tree before the tick and read copies | `make synth` |
+| Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, 1,616 s at eight jobs | `make mutants` |
+| Synthesis, layout size | 152,509 cells, 18,129 um2, worst setup slack -700.4 ps before placement (S1 scan and heads, as in the path table), 33.6 minutes at two cores | `make synth LAYOUT=1` |
+| Synthesis, full size | not rerun on the released tree; the figures above are of the tree before the tick and read copies | `make synth` |
 | Layout | not finished (known issues) | `make pnr` |
-| Gate-level check | passed on the netlist of the tree before the release fields of `ID`, not rerun on the released netlist | `make gate` |
+| Gate-level check | 1 passed, 0 failed, 17,954 checks, every control output known from reset | `make gate` |
 
 ## Known issues
 
@@ -256,15 +257,17 @@ Each line is a known issue of the design as it stands, with its reason.
   its internal ports, which makes paths between units look worse than they
   are. Routed, hold, recovery and removal timing of the block are not
   known. The layout is listed after two attempts, with the best figure.
-- `make gate` passed on the netlist of the layout size synthesized before
-  the release fields of `ID`, the stuck tick copies and the read copies of
-  the settings were added; it was not rerun on the released netlist. The
-  netlist testbench now expects the release 1.0 `ID` word.
+- The gate-level check runs with zero-delay cell models and no timing
+  checks, and its one test does not exercise the droop loop, stuck-hint or
+  access flags, a rejected commit or a progressive reversal.
 - The stuck tick copies and the read copies of the settings are there to
   cut the fanout of the two nets that missed before placement at full size
   (activity monitors -411.6 ps, APB read -68.3 ps). Their effect has not
-  been measured with `make synth`, so the figures in the path table are
-  those of the design without them.
+  been measured at full size, so the full-size figures in the path table
+  are those of the design without them. At the layout size the released
+  tree gives the same worst slack as before (-700.4 ps, `make synth
+  LAYOUT=1`), with the activity monitors at +1,140.2 ps and the APB read
+  at +562.8 ps.
 - The requirement that every request is granted within 48 cycles is not
   met for every request at 4 domains and 6 entries. Two shared requests
   kept out by certain modules until the first is urgent leave the second
@@ -324,13 +327,11 @@ Each line is a known issue of the design as it stands, with its reason.
   the light threshold in the package-and-die model. The model's parameters
   are illustrative, and the bench drives quiet sensors rather than the
   model's codes, so the droop loop is not exercised by this test.
-- `.ci/run` was run once, whole, on a clean clone with an empty HOME before
-  the ported formal harnesses and the last mutant rows were merged, beside a
-  full-size synthesis and formal runs (load average 10 to 20 on 8 cores).
-  Lint and elaboration passed, the regression with coverage took 1,813 s
-  (188 passed, 1 failed, the listed formal_sim / starved_pair), the coverage
-  report passed, and `make formal-ci` failed 29 of 40 tasks in 299 s,
-  because the formal harnesses then still named signals of the per-entry
-  scan, so the mutants did not run. The whole run took 40 minutes, over the
-  aim of 30. On a clean clone of the final tree, `make lint elab`,
-  `make formal-ci FORMAL_JOBS=4` (49 of 49 passed, 460 s) and `make mutants MUTANT_JOBS=3` (44 killed, 4 equivalent of 48, 4,081 s) were run instead; `.ci/run` as a whole was not rerun on it.
+- `.ci/run` takes longer than the aim of 30 minutes. One run on a clean
+  clone with an empty HOME, beside a layout-size synthesis at two cores,
+  passed in 71 minutes: the regression with coverage took 1,866 s (188
+  passed, 1 failed, the listed formal_sim / starved_pair), the formal CI
+  set 661 s and the mutants 1,616 s. Most of the regression is the builds
+  of the top-level and admission benches (15 to 16 minutes each), whose
+  test sequences compile into single large C++ functions, and most of the
+  mutant time is the one row whose fault lands in such a file.
