@@ -166,10 +166,7 @@ def run_logged(command, cwd, log_path, timeout, usage=None, env=None):
 
         def expire():
             expired.set()
-            try:
-                os.killpg(process.pid, signal.SIGKILL)
-            except ProcessLookupError:
-                pass
+            kill_session(process.pid)
 
         # Reaped with wait4 rather than Popen.wait, which gives no resource use
         timer = threading.Timer(timeout, expire)
@@ -181,18 +178,54 @@ def run_logged(command, cwd, log_path, timeout, usage=None, env=None):
             timer.cancel()
             with running_lock:
                 running.discard(process)
+        # A member that forked while the time-out was killing the session
+        if expired.is_set():
+            kill_session(process.pid)
         if usage is not None:
             usage["cpu"] = usage.get("cpu", 0.0) + resources.ru_utime + resources.ru_stime
         return None if expired.is_set() else process.returncode
 
 
+def session_members(session):
+    """Live processes of a session, read from /proc; zombies are left out."""
+    members = []
+    for entry in os.scandir("/proc"):
+        if not entry.name.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry.name}/stat", "rb") as handle:
+                fields = handle.read().rpartition(b")")[2].split()
+        except OSError:
+            continue
+        # state, ppid, pgrp, session
+        if fields[0] != b"Z" and int(fields[3]) == session:
+            members.append(int(entry.name))
+    return members
+
+
+def kill_session(session):
+    """Kill every process of the session that a command was started in.
+
+    Eqy and SymbiYosys move each solver and make into a process group of its
+    own, which a kill of the leader's group misses, so every member of the
+    session is killed until none is left.
+    """
+    for _ in range(100):
+        members = session_members(session)
+        if not members:
+            return
+        for pid in members:
+            try:
+                os.kill(pid, signal.SIGKILL)
+            except ProcessLookupError:
+                pass
+        time.sleep(0.05)
+
+
 def kill_running():
     with running_lock:
         for process in running:
-            try:
-                os.killpg(process.pid, signal.SIGKILL)
-            except ProcessLookupError:
-                pass
+            kill_session(process.pid)
 
 
 def cache_env(stats_log):

@@ -127,13 +127,18 @@ def apply_mutant(row, copy):
 # ============================================================================
 
 def build_bench(name, bench, root, build_dir, log_dir, jobs):
-    """Build one bench as the regression does; return (binary or None, message).
+    """Build one bench as make test COVERAGE=1 does; return (binary or None, message).
 
     The C++ goes through the compiler cache, which is keyed on the text of
     each file, so a mutant build compiles afresh every file whose generated
-    code the fault changed and takes the rest from the baseline build.
+    code the fault changed and takes the rest from the baseline build. The
+    coverage flags of the regression are kept, so that after make test
+    COVERAGE=1 a baseline compiles nothing. The build folder does not enter
+    the key, because the compiles name their files relative to it and are
+    made without -g, which is when ccache hashes the working folder.
     """
-    binary, message = run_tests.build_bench(name, bench, root, build_dir, log_dir, jobs=jobs)
+    binary, message = run_tests.build_bench(name, bench, root, build_dir, log_dir,
+                                            coverage=True, jobs=jobs)
     if binary is None:
         return binary, message
     compiled, _ = run_tests.cache_outcome(log_dir / f"{name}.ccache.log")
@@ -161,7 +166,8 @@ def run_tests_of(root, benches, tests, build_dir, timeout, on_built=None):
         on_built()
     if binary is None:
         return message, message, []
-    return None, message, [run_tests.run_test(binary, entry, root, log_dir, timeout)
+    # Coverage data goes to the log folder, not to the folder the test runs in
+    return None, message, [run_tests.run_test(binary, entry, root, log_dir, timeout, log_dir)
                            for entry in tests]
 
 
