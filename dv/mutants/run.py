@@ -25,6 +25,9 @@ MAX_WAIVED = 2
 EQY_TIMEOUT = 1800
 EQY_JOBS = 4
 
+# Expected seconds of work not yet timed in the work folder
+GUESS = {"baseline": 60.0, "mutant": 30.0, "proof": 300.0}
+
 # Rows that end in one of these pass the run
 PASSING = ("KILLED", "EQUIVALENT", "WAIVED")
 
@@ -141,8 +144,10 @@ def build_bench(name, bench, root, build_dir, log_dir, jobs):
                                             coverage=True, jobs=jobs)
     if binary is None:
         return binary, message
-    compiled, _ = run_tests.cache_outcome(log_dir / f"{name}.ccache.log")
-    if shutil.which("ccache") and compiled == 0:
+    compiled, cached = run_tests.cache_outcome(log_dir / f"{name}.ccache.log")
+    if shutil.which("ccache") and compiled == 0 and cached == 0:
+        message += " (the build folder was up to date)"
+    elif shutil.which("ccache") and compiled == 0:
         message += " (the generated C++ equals a cached build's)"
     return binary, message
 
@@ -180,8 +185,9 @@ def baseline(bench, rows, work, timeout, on_built=None):
     benches = next(iter(chosen.values()))[0]
     entries = {(entry["test"], entry["seed"]): entry
                for _, tests in chosen.values() for entry in tests}
-    error, _, results = run_tests_of(ROOT, benches, list(entries.values()),
-                                     work / "baseline" / bench, timeout, on_built)
+    error, built, results = run_tests_of(ROOT, benches, list(entries.values()),
+                                         work / "baseline" / bench, timeout, on_built)
+    print(f"baseline {bench:<14} {built}", flush=True)
     outcome = dict(zip(entries, results))
     errors = {}
     for test, (_, tests) in chosen.items():
@@ -254,19 +260,39 @@ def run_mutant(row, work, timeout):
 # Schedule
 # ============================================================================
 
+def load_times(work):
+    """Seconds of each baseline and row in earlier runs of this work folder."""
+    try:
+        times = json.loads((work / "times.json").read_text())
+    except (OSError, ValueError):
+        return {}
+    return times if isinstance(times, dict) else {}
+
+
 def run_all(rows, work, timeout, jobs):
     """Run baselines, proofs and mutants on a pool of jobs; return one outcome per row.
 
     The mutants of a bench start once its baseline is built, so that their
-    builds find the unchanged files in the compiler cache. Work of the benches
-    with the most mutants goes first, because their chains are the longest,
-    and a proof ranks as a bench of EQY_JOBS mutants.
+    builds find the unchanged files in the compiler cache. The longest chain
+    of work starts first and the short ones fill the other jobs around it.
+    A baseline's chain is its own time and that of its longest mutant, taken
+    from the last run in the work folder, or guessed on a first run. On a
+    first run the eqy proofs go first, then the benches with the most
+    mutants, and every bench's baseline starts as soon as a job is free.
     """
     groups = {}
     for row in rows:
         if "bench" in row:
             groups.setdefault(row["bench"], []).append(row)
-    weight = {bench: len(members) for bench, members in groups.items()}
+    history = load_times(work)
+
+    def expected(kind, key, proof=False):
+        guess = GUESS["proof" if proof else kind]
+        return float(history.get(f"{kind}:{key}", guess))
+
+    rank = {row["id"]: expected("mutant", row["id"], bool(row["eqy"])) for row in rows}
+    chain = {bench: expected("baseline", bench) + max(rank[row["id"]] for row in members)
+             for bench, members in groups.items()}
 
     ready = []
     order = itertools.count()
@@ -277,16 +303,16 @@ def run_all(rows, work, timeout, jobs):
     state = {"left": 0}
     condition = threading.Condition()
 
-    def push(rank, kind, key, item):
-        # Called with the condition held
-        heapq.heappush(ready, (-rank, next(order), kind, key, item))
+    def push(seconds, size, kind, key, item):
+        # Called with the condition held. Ties go to the larger bench.
+        heapq.heappush(ready, (-seconds, -size, next(order), kind, key, item))
         state["left"] += 1
         condition.notify()
 
     def release(bench):
         with condition:
             for row in waiting.pop(bench, []):
-                push(weight[bench], "mutant", row["id"], row)
+                push(rank[row["id"]], len(groups[bench]), "mutant", row["id"], row)
 
     def one(kind, key, item):
         start = time.time()
@@ -303,7 +329,7 @@ def run_all(rows, work, timeout, jobs):
                     condition.wait()
                 if not ready:
                     return
-                _, _, kind, key, item = heapq.heappop(ready)
+                _, _, _, kind, key, item = heapq.heappop(ready)
             try:
                 result, seconds = one(kind, key, item)
             except Exception as error:
@@ -319,12 +345,12 @@ def run_all(rows, work, timeout, jobs):
 
     with condition:
         for bench, members in groups.items():
-            push(weight[bench], "baseline", bench, members)
+            push(chain[bench], len(members), "baseline", bench, members)
         for row in rows:
             if "bench" in row:
                 waiting[row["bench"]].append(row)
             else:
-                push(EQY_JOBS if row["eqy"] else 0, "mutant", row["id"], row)
+                push(rank[row["id"]], 0, "mutant", row["id"], row)
     threads = [threading.Thread(target=worker) for _ in range(jobs)]
     for thread in threads:
         thread.start()
@@ -332,7 +358,9 @@ def run_all(rows, work, timeout, jobs):
         thread.join()
     if errors:
         raise errors[0]
-    (work / "times.json").write_text(json.dumps(times, indent=1, sort_keys=True) + "\n")
+    # Rows not run this time keep their earlier times for the next schedule
+    (work / "times.json").write_text(json.dumps({**history, **times}, indent=1, sort_keys=True)
+                                     + "\n")
 
     clean = {}
     for bench in groups:
