@@ -15,6 +15,9 @@ from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+import run_tests  # noqa: E402
+
 # SymbiYosys resolves the [files] section against its working folder, so
 # every sby call runs in the folder of the .sby file.
 FORMAL = Path("dv/formal")
@@ -26,6 +29,10 @@ PREFIX = BUILD / "run"
 
 # Statuses that mean the solver neither proved nor refuted the task
 UNDECIDED = {"TIMEOUT", "UNKNOWN"}
+
+# Sessions of the tasks that run now, stopped if the runner is
+running = set()
+running_lock = threading.Lock()
 
 
 # ============================================================================
@@ -122,16 +129,24 @@ def run_task(task, deadline):
                                    cwd=ROOT / FORMAL, stdout=handle, stderr=subprocess.STDOUT,
                                    env={**os.environ, "TMPDIR": "/tmp"},
                                    start_new_session=True)
+        with running_lock:
+            running.add(process.pid)
         try:
             process.wait(timeout=None if deadline is None else max(1.0, deadline - start))
         except subprocess.TimeoutExpired:
             stopped = True
+            # Sby stops its solvers on SIGTERM. Whatever is left after 30 s,
+            # in any process group of the session, is killed.
             os.killpg(process.pid, signal.SIGTERM)
             try:
                 process.wait(timeout=30)
             except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
+                pass
+            run_tests.kill_session(process.pid)
+            process.wait()
+        finally:
+            with running_lock:
+                running.discard(process.pid)
     status, _, detail = read_log(task)
     if stopped:
         status = "TIMEOUT"
@@ -211,7 +226,18 @@ def rst_table(rows, source):
     return "\n".join(out) + "\n"
 
 
+def stop(signum, _frame):
+    """Kill the running tasks with their solvers and leave with the signal's status."""
+    with running_lock:
+        for session in list(running):
+            run_tests.kill_session(session)
+    print(f"formal: stopped by signal {signum}", flush=True)
+    os._exit(128 + signum)
+
+
 def main():
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
     parser = argparse.ArgumentParser(description="Run the formal tasks")
     parser.add_argument("tasks", nargs="*", help="tasks to run (default: all, or the CI set)")
     parser.add_argument("-j", "--jobs", type=int, default=2, help="tasks run at once")
@@ -278,7 +304,11 @@ def main():
     widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
     lines = ["  ".join(str(value).ljust(width) for value, width in zip(row, widths)).rstrip()
              for row in [header] + rows]
-    report = [f"formal: {source}"] + lines
+    report = [f"formal: {source}"]
+    if args.ci:
+        report.append(f"formal: {len(tasks)} tasks of the CI set at {args.jobs} jobs, "
+                      f"budget {args.budget} s; seconds are each task's wall time")
+    report += lines
 
     # Undecided tasks, with their reason and the best bound reached so far
     report.append("")
