@@ -94,8 +94,9 @@ coverage:
 
 # Every SymbiYosys task, two at a time with a 20-minute time-out each. The
 # table goes to build/formal/results.txt. The CI set of dv/formal/ci.list
-# must finish within FORMAL_BUDGET seconds, which needs four jobs, and
-# writes build/formal/results_ci.txt.
+# must finish within FORMAL_BUDGET seconds, which alone on the machine needs
+# four jobs, and writes build/formal/results_ci.txt. .ci/run runs the set
+# beside the other stages with a longer budget.
 FORMAL_JOBS   ?= 2
 FORMAL_BUDGET ?= 840
 
@@ -197,8 +198,9 @@ check-flow:
 # Mutants
 # ============================================================================
 
-# A baseline compiles with two jobs and a mutant with one, taking its
-# unchanged files from the compiler cache, so CI runs a mutant per core.
+# Every bench is built with the flags of make test COVERAGE=1, so after the
+# regression a baseline comes from the compiler cache and a mutant compiles
+# only the files its fault changed, with one job. CI runs a mutant per core.
 MUTANT_JOBS ?= 4
 MUTANT_ARGS ?=
 
