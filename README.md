@@ -75,8 +75,12 @@ The test command is:
 make lint elab test
 ```
 
-CI (`.ci/run`) runs the test command with `COVERAGE=1`, then
-`make coverage`, `make formal-ci` and `make mutants`.
+CI (`.ci/run`) starts `make formal-ci` in the background with half the
+cores and a budget of 40 minutes, runs `make lint elab` and
+`make test COVERAGE=1`, and then `make mutants` with `make coverage` beside
+it. A failed stage does not stop the others, and the run fails at the end if
+any stage failed. The output of a background stage is printed when it ends,
+and the last lines of the log give the wall time of each stage.
 
 | Target | What it runs |
 |---|---|
@@ -86,7 +90,7 @@ CI (`.ci/run`) runs the test command with `COVERAGE=1`, then
 | `make coverage` | lines and branches per RTL file and the cover points of the last `make test COVERAGE=1`, failing under 90% unless `dv/coverage_known_misses.list` lists the figure |
 | `make formal` | every SymbiYosys task of `dv/formal/bdt_formal.sby` at 4 domains and 6 entries, outside CI |
 | `make formal-ci` | the tasks of `dv/formal/ci.list` within a time budget, failing on a failed task or an undecided one that `dv/formal/known_failures.list` does not list |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on its own copy, against its catching test or eqy proof |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on its own copy, against its catching test or eqy proof, with the benches built as `make test COVERAGE=1` builds them |
 | `make synth` | OpenROAD flow synthesis of the full size on ASAP7, hierarchical, with cells and area per unit and the worst setup path of each pipeline group at the slow corner; `UNIT=<module>` synthesizes one module alone; outside CI |
 | `make pnr` | the stock flow on the layout size, unit by unit with `UNIT=<module>` (see below), then `syn/pnr_report.py` for routing, DRC and setup, hold, recovery and removal at the WC and BC corners; outside CI |
 | `make gate` | one top-level test (`dv/tb/bdt_netlist_tb.sv`) on the synthesized netlist of the layout size in Icarus, with every register starting unknown and every output bit checked for a known value in every cycle from reset; `make gate-rtl` runs it on the RTL in Verilator; outside CI |
@@ -95,10 +99,15 @@ The top-level benches `top`, `top_cfg`, `top_droop` and `top_prog` share one
 build, as do `top_reduced` and `top_prog_reduced`. The test picks the
 configuration with `+setup=` and writes it through the APB slave after
 reset. Every bench is built with `--unroll-count 4` and compiled at `-O1`
-through ccache, whose cache is kept in `build/ccache`, so a mutant build
-compiles again only the C++ files that its fault changed. The power-virus test
-runs the package-and-die model `dv/model/bdt_rlc.py`, which needs SciPy;
-`.ci/run` installs the pinned version (1.17.1).
+through ccache, whose cache is kept in `build/ccache`. Since the mutant
+builds use the coverage flags of the regression, the unchanged bench of each
+mutant is taken from the cache after `make test COVERAGE=1`, and a mutant
+build compiles again only the C++ files that its fault changed. The mutant
+work whose chain took longest in the last run in `build/mutants` starts
+first. An eqy proof that runs out of time is stopped with every solver it
+started. The power-virus test runs the package-and-die model
+`dv/model/bdt_rlc.py`, which needs SciPy; `.ci/run` installs the pinned
+version (1.17.1).
 
 The layout size is `bdt_layout_top` (`syn/bdt_layout_top.sv`): 4 domains of
 12 entries and 19 modules, a module in four domains, with every unit.
