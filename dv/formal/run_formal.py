@@ -137,7 +137,10 @@ def run_task(task, deadline):
             stopped = True
             # Sby stops its solvers on SIGTERM. Whatever is left after 30 s,
             # in any process group of the session, is killed.
-            os.killpg(process.pid, signal.SIGTERM)
+            try:
+                os.killpg(process.pid, signal.SIGTERM)
+            except ProcessLookupError:
+                pass
             try:
                 process.wait(timeout=30)
             except subprocess.TimeoutExpired:
