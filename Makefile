@@ -209,4 +209,4 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)/regress $(BUILD)/syn $(BUILD)/syn_* $(BUILD)/pnr $(BUILD)/pnr_* $(BUILD)/gate \
-	  $(BUILD)/mutants $(BUILD)/formal $(BUILD)/ccache $(INFRA)
+	  $(BUILD)/mutants $(BUILD)/formal $(BUILD)/ccache $(BUILD)/ci $(INFRA)
