@@ -42,9 +42,7 @@ module bdt_adm_csa_tree
       reduced = '0;
       for (int unsigned g = 0; g < Slots / 3; g++) begin
         if (3 * g + 2 < count) begin
-          reduced[2*g] = level[3*g] ^ level[3*g+1] ^ level[3*g+2];
-          reduced[2*g+1] = ((level[3*g] & level[3*g+1]) | (level[3*g] & level[3*g+2])
-                           | (level[3*g+1] & level[3*g+2])) << 1;
+          {reduced[2*g+1], reduced[2*g]} = carry_save(level[3*g], level[3*g+1], level[3*g+2]);
         end
       end
       for (int unsigned r = 0; r < 2; r++) begin

@@ -22,8 +22,6 @@ module bdt_adm_prefix
 
   localparam int unsigned Levels = (COUNT < 2) ? 1 : $clog2(COUNT);
 
-  typedef sum_t [1:0] sum_pair_t;
-
   `BDT_ASSERT_INIT(PrefixHasSlots, COUNT >= 1)
   `BDT_ASSERT_INIT(PrefixFitsSum, WIDTH < SumWidth)
 
@@ -35,15 +33,6 @@ module bdt_adm_prefix
   // aligned block of 2**(l + 1) slots. The first level only pairs two
   // values, and every later level is one 4:2 compression, so no carry
   // propagates before the compare that reads the pair.
-  function automatic sum_pair_t compress(input sum_t a, input sum_t b, input sum_t c,
-                                         input sum_t d);
-    sum_t sum;
-    sum_t carry;
-    sum   = a ^ b ^ c;
-    carry = ((a & b) | (a & c) | (b & c)) << 1;
-    return {((sum & carry) | (sum & d) | (carry & d)) << 1, sum ^ carry ^ d};
-  endfunction
-
   sum_pair_t [Levels:0][COUNT-1:0] level;
 
   for (genvar i = 0; i < COUNT; i++) begin : g_input

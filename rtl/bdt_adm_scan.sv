@@ -58,7 +58,6 @@ module bdt_adm_scan
   typedef logic signed [ValueWidth-1:0] value_t;
   typedef logic signed [WeightWidth+EntryIdWidth:0] scan_sum_t;
   typedef logic [NUM_ENTRIES-1:0] entry_mask_t;
-  typedef sum_t [1:0] sum_pair_t;
 
   // The scan visits the certain group, then the shared group, each in
   // queue order from its own head; a slot is one position of one group.
@@ -111,6 +110,7 @@ module bdt_adm_scan
 
   // -w comes from the configuration, ahead of the requests, so a masked
   // contribution is one AND-OR deep.
+  value_t      [NUM_ENTRIES-1:0] weight;
   value_t      [NUM_ENTRIES-1:0] certain_value;
   weight_t     [NUM_ENTRIES-1:0] shared_weight;
   entry_mask_t                   pending_certain;
@@ -120,23 +120,22 @@ module bdt_adm_scan
   scan_sum_t   [NUM_ENTRIES-1:0] lower_step;
 
   always_comb begin
-    logic   on;
-    value_t weight;
+    logic on;
     for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
       on                 = req_i[e].dir == DirOn;
-      weight             = value_t'({1'b0, cfg_i.entry[e].weight});
+      weight[e]          = value_t'({1'b0, cfg_i.entry[e].weight});
       pending_certain[e] = pending[e] && !shared_copy_i[e];
       pending_shared[e]  = pending[e] && shared_copy_i[e];
       shared_on[e]       = pending_shared[e] && on;
 
-      certain_value[e]   = ({ValueWidth{pending_certain[e] && on}} & weight)
-                         | ({ValueWidth{pending_certain[e] && !on}} & -weight);
+      certain_value[e]   = ({ValueWidth{pending_certain[e] && on}} & weight[e])
+                         | ({ValueWidth{pending_certain[e] && !on}} & -weight[e]);
       shared_weight[e]   = {WeightWidth{pending_shared[e]}} & cfg_i.entry[e].weight;
 
       upper_step[e]      = scan_sum_t'(certain_value[e])
-                         | (shared_on[e] ? scan_sum_t'(weight) : '0);
+                         | (shared_on[e] ? scan_sum_t'(weight[e]) : '0);
       lower_step[e]      = scan_sum_t'(certain_value[e])
-                         | ((pending_shared[e] && !on) ? -scan_sum_t'(weight) : '0);
+                         | ((pending_shared[e] && !on) ? -scan_sum_t'(weight[e]) : '0);
     end
   end
 
@@ -151,11 +150,9 @@ module bdt_adm_scan
   sum_pair_t                   step_pair;
 
   always_comb begin
-    value_t weight;
     for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
-      weight          = value_t'({1'b0, cfg_i.entry[e].weight});
       step_operand[e] = {ValueWidth{granted_i[e]}}
-                      & ((accept_dir_i[e] == DirOn) ? weight : -weight);
+                      & ((accept_dir_i[e] == DirOn) ? weight[e] : -weight[e]);
     end
   end
 
@@ -186,17 +183,6 @@ module bdt_adm_scan
   // ==========================================================================
   // Rooms
   // ==========================================================================
-
-  function automatic sum_pair_t carry_save(input sum_t a, input sum_t b, input sum_t c);
-    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
-  endfunction
-
-  function automatic sum_pair_t compress(input sum_t a, input sum_t b, input sum_t c,
-                                         input sum_t d);
-    sum_pair_t first;
-    first = carry_save(a, b, c);
-    return carry_save(first[0], first[1], d);
-  endfunction
 
   // True when a + b + c + d is not negative; the only carry chain of a check
   function automatic logic fits(input sum_t a, input sum_t b, input sum_t c, input sum_t d);

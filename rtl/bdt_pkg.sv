@@ -359,6 +359,26 @@ package bdt_pkg;
   localparam progressive_map_t LayoutProgressiveMap = layout_progressive_map();
 
   // ==========================================================================
+  // Carry-save arithmetic
+  // ==========================================================================
+
+  // A sum kept as two words, [0] the sum bits and [1] the carries
+  typedef sum_t [1:0] sum_pair_t;
+
+  // One full adder per bit; the pair is exact modulo 2**SumWidth
+  function automatic sum_pair_t carry_save(input sum_t a, input sum_t b, input sum_t c);
+    return {((a & b) | (a & c) | (b & c)) << 1, a ^ b ^ c};
+  endfunction
+
+  // Two full adders per bit (4:2), d entering at the second
+  function automatic sum_pair_t compress(input sum_t a, input sum_t b, input sum_t c,
+                                         input sum_t d);
+    sum_pair_t first;
+    first = carry_save(a, b, c);
+    return carry_save(first[0], first[1], d);
+  endfunction
+
+  // ==========================================================================
   // Configuration
   // ==========================================================================
 

@@ -72,7 +72,6 @@ module bdt_formal_queue
   // ==========================================================================
 
   typedef logic signed [WeightWidth:0] value_t;
-  typedef sum_t [1:0] sum_pair_t;
 
   entry_id_t   [NumEntries-1:0]                 order_q;
   entry_id_t   [1:0]                            head_q;
