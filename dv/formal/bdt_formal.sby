@@ -41,6 +41,7 @@ budget_scan_shared  queue     kind_bw
 budget_scan_none    queue     kind_bw
 budget_scan_urgent  queue     kind_bw
 budget_ports        port      kind_bw
+budget_ports_scan   port      kind_bw
 budget_order        engine    kind_short
 budget_window_0     engine    kind_bw
 budget_window_1     engine    kind_bw
@@ -50,6 +51,18 @@ budget_fit_0        engine    kind_bw
 budget_fit_1        engine    kind_bw
 budget_fit_2        engine    kind_bw
 budget_fit_3        engine    kind_bw
+budget_fit_up_0     engine    kind_bw
+budget_fit_down_0   engine    kind_bw
+budget_fit_up_1     engine    kind_bw
+budget_fit_down_1   engine    kind_bw
+budget_fit_up_2     engine    kind_bw
+budget_fit_down_2   engine    kind_bw
+budget_fit_up_3     engine    kind_bw
+budget_fit_down_3   engine    kind_bw
+budget_fit_cover_0  engine    kind_bw
+budget_fit_cover_1  engine    kind_bw
+budget_fit_cover_2  engine    kind_bw
+budget_fit_cover_3  engine    kind_bw
 budget_grant_0      engine    kind_bw
 budget_grant_1      engine    kind_bw
 budget_grant_2      engine    kind_bw
@@ -158,6 +171,7 @@ latency_urgent:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_
 latency_bound:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_latency -G AGING_MAX=39 -G RESTATED=1 -G INVARIANTS=1 -G SCAN_LEMMA=1
 latency_zero:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_latency -G AGING_MIN=0 -G AGING_MAX=0 -G ZERO_CASE=1 -G PROGRESSIVE=0 -G FALLBACK=0
 budget_ports:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue_port
+budget_ports_scan:  read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue_port -G SCAN=1
 budget_order:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=3 -G DOMAIN=4
 budget_window_0:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=1 -G DOMAIN=0
 budget_window_1:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=1 -G DOMAIN=1
@@ -167,6 +181,18 @@ budget_fit_0:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_
 budget_fit_1:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=2 -G DOMAIN=1
 budget_fit_2:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=2 -G DOMAIN=2
 budget_fit_3:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=2 -G DOMAIN=3
+budget_fit_up_0:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=5 -G DOMAIN=0 -G SIDE=0
+budget_fit_down_0:  read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=5 -G DOMAIN=0 -G SIDE=1
+budget_fit_up_1:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=5 -G DOMAIN=1 -G SIDE=0
+budget_fit_down_1:  read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=5 -G DOMAIN=1 -G SIDE=1
+budget_fit_up_2:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=5 -G DOMAIN=2 -G SIDE=0
+budget_fit_down_2:  read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=5 -G DOMAIN=2 -G SIDE=1
+budget_fit_up_3:    read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=5 -G DOMAIN=3 -G SIDE=0
+budget_fit_down_3:  read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=5 -G DOMAIN=3 -G SIDE=1
+budget_fit_cover_0: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=6 -G DOMAIN=0
+budget_fit_cover_1: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=6 -G DOMAIN=1
+budget_fit_cover_2: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=6 -G DOMAIN=2
+budget_fit_cover_3: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=6 -G DOMAIN=3
 budget_grant_0:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=4 -G DOMAIN=0
 budget_grant_1:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=4 -G DOMAIN=1
 budget_grant_2:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=4 -G DOMAIN=2

@@ -6,7 +6,9 @@ module bdt_formal_engine
   import bdt_pkg::*;
 #(
   parameter int unsigned LEMMA  = 0,
-  parameter int unsigned DOMAIN = 0
+  parameter int unsigned DOMAIN = 0,
+  // Side of the room group a task asserts: 0 upper, 1 lower, 2 both
+  parameter int unsigned SIDE   = 2
 ) (
   input  logic                                clk_i,
   input  logic                                rst_ni,
@@ -172,6 +174,8 @@ module bdt_formal_engine
   localparam int unsigned LemmaFit    = 2;
   localparam int unsigned LemmaOrder  = 3;
   localparam int unsigned LemmaGrant  = 4;
+  localparam int unsigned LemmaRoom   = 5;
+  localparam int unsigned LemmaCover  = 6;
 
   // ==========================================================================
   // Side conditions of the scan lemmas
@@ -494,6 +498,48 @@ module bdt_formal_engine
       end
     end
 
+    // Peak and floor of the suffixes that end with the step of the cycle
+    // before. The fit bits of that cycle compared exactly these with the
+    // normal window budgets, so the fit proof goes through them rather than
+    // through each ghost sum.
+    sum_t peak_q;
+    sum_t floor_q;
+
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
+        peak_q  <= '0;
+        floor_q <= '0;
+      end else begin
+        peak_q  <= queue_step + max_suffix;
+        floor_q <= queue_step + min_suffix;
+      end
+    end
+
+    // Room group: a set fit bit bounds the weight plus the peak and floor
+    logic [NumEntries-1:0] room_upper;
+    logic [NumEntries-1:0] room_lower;
+
+    always_comb begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        room_upper[e] = weight[e] <= sum_t'(normal.up) && weight[e] <= sum_t'(normal.window_up)
+                     && weight[e] + peak_q <= sum_t'(normal.window_up);
+        room_lower[e] = weight[e] + floor_q >= -sum_t'(normal.window_down);
+      end
+    end
+
+    // Cover group: the peak and floor lie in range and bound every ghost sum
+    logic [Past:1] peak_cover;
+    logic          peak_range;
+
+    always_comb begin
+      for (int unsigned j = 1; j <= Past; j++) begin
+        peak_cover[j] = recent_sum_q[j] <= peak_q && recent_sum_q[j] >= floor_q;
+      end
+    end
+
+    assign peak_range = peak_q >= -sum_t'(StepMax) && peak_q <= sum_t'(Past * StepMax)
+                     && floor_q <= sum_t'(StepMax) && floor_q >= -sum_t'(Past * StepMax);
+
     // Grant group: the step lies between the bounds accepted in the cycle
     // before, and is zero without a grant in the domain.
     logic grant_bound;
@@ -523,10 +569,12 @@ module bdt_formal_engine
     always_comb begin
       if (rst_n && LEMMA != LemmaOrder) begin
         // Queue contract: accepts, flags, step and its range (budget_ports),
-        // scan lemma (budget_scan_*). Each group takes only what it needs, so
+        // scan lemma (budget_ports_scan). Each group takes only what it needs, so
         // the rest of the engine stays out of its cone.
         assume (contract_range);
-        if (LEMMA == LemmaFit || LEMMA == LemmaBudget) assume (contract_flags);
+        if (LEMMA == LemmaRoom || LEMMA == LemmaFit || LEMMA == LemmaBudget) begin
+          assume (contract_flags);
+        end
         if (LEMMA == LemmaGrant || LEMMA == LemmaBudget) assume (contract_step);
         if (LEMMA == LemmaGrant || LEMMA == LemmaBudget) assume (contract_accept);
         if (LEMMA == LemmaBudget) assume (contract_scan);
@@ -551,6 +599,26 @@ module bdt_formal_engine
           assume (max_attained == '1);
           assume (min_attained == '1);
           assume (fallback_match);
+        end
+
+        if (LEMMA == LemmaRoom) begin
+          for (int unsigned e = 0; e < NumEntries; e++) begin
+            if (SIDE != 1) assert (!fit[e] || room_upper[e]);
+            if (SIDE != 0) assert (!fit[e] || room_lower[e]);
+          end
+        end else if (LEMMA == LemmaFit) begin
+          for (int unsigned e = 0; e < NumEntries; e++) begin
+            assume (!fit[e] || room_upper[e]);
+            assume (!fit[e] || room_lower[e]);
+          end
+        end
+
+        if (LEMMA == LemmaCover) begin
+          assert (peak_cover == '1);
+          assert (peak_range);
+        end else if (LEMMA == LemmaFit) begin
+          assume (peak_cover == '1);
+          assume (peak_range);
         end
 
         if (LEMMA == LemmaFit) begin
