@@ -566,8 +566,8 @@ the same or a larger set of input sequences. The table lists the tasks and what 
    * - ``budget_ports`` to ``budget_engine_3``
      - Queue ports, engine with queue outputs cut
      - P1 on ``step_o``, domain by domain (Section 4.2)
-     - The scan lemma (``budget_scan_*``) and its side conditions
-       (``budget_order``, ``budget_rotation``)
+     - The scan lemma on the next accept vector (``budget_scan_*``) and its
+       side conditions (``budget_order``, ``budget_rotation``)
    * - ``budget``
      - Full
      - P1 at the clock enables, with the invariants that the clock-enable
@@ -575,7 +575,7 @@ the same or a larger set of input sequences. The table lists the tasks and what 
        charged at the clock enables exactly when it was charged at S2 one
        cycle before
      - P2 (``edges_avail``), P6 (``step``) and P1 on ``step_o``
-       (``budget_engine_0`` to ``budget_engine_3``, undecided)
+       (``budget_engine_0`` to ``budget_engine_3``)
 
 P5 is asserted in safety form: the request shadow counts the cycles since
 each open request was registered, and the assertion holds the count below
@@ -842,15 +842,30 @@ queue inputs of the cycle before.
      - Unless the cycle before bypassed or its extrema and step were out
        of range, what ``accept_o`` holds fits ``up``, ``down`` and the
        windows of the set in use then, with the step and extrema of then
-     - ``budget_scan_certain``, ``_shared``, ``_none`` and ``_urgent``, with
-       their side conditions from ``budget_order`` and ``budget_rotation``
-       and the accept and direction registers of the queue
+     - ``budget_ports_scan``, from the lemma on the next accept vector
+       (``budget_scan_certain``, ``_shared``, ``_none`` and ``_urgent``)
+       and its side conditions (``budget_order``, ``budget_rotation``)
 
-The scan lemma of the queue tasks concerns the next accept vector and its
-directions, which the queue registers into ``accept_o`` and the step's
-signs in every cycle outside reset. ``budget_ports`` checks the
-registered accepts and signs at the ports. The translation of the lemma
-itself to the ports was argued from the queue source, not proved.
+The scan lemma of the queue tasks is stated on the scan's next accept
+vector, its directions and the queue's copy of the entry classes, against
+the inputs of the same cycle. ``budget_ports_scan`` carries it to the
+ports. Unlike the engine tasks, it reads these signals inside the queue and
+its scan module by name. It runs on the harness of ``budget_ports`` from a
+reset, with every input free except that at most one candidate is urgent
+and the order copy is a permutation, which ``budget_order`` proves for
+every queue of the engine. It assumes the lemma in every state that meets
+the lemma's side conditions, the side conditions themselves and the step
+item, and asserts the port item against harness registers that hold the
+inputs of the cycle before. The induction also needs the harness copy of
+the accepted directions to equal the queue's ``accept_dir_q``, and the task
+asserts that as well. The class copy inside the queue is one cycle older
+than the harness register, but the two agree whenever the scan accepts an
+entry, because a cycle whose classes differ from the copy accepts nothing.
+The task reads the configuration of the cycle before, which the engine
+harness holds constant. The queue is built with its default reset copies.
+Nothing is asserted in the reset cycle, and the induction step starts from
+any state that holds the assertions, so the reset copies of the engine's
+queues do not change the result.
 
 The proof is split by domain (parameter ``DOMAIN``) and by lemma group
 (parameter ``LEMMA``). Each task asserts one group of one domain and
@@ -860,6 +875,25 @@ one shorter of the cycle before. The solvers reason over them as values.
 With the same sums written as adder chains over the history, one cover
 query of six sums took over a minute with ``bitwuzla`` and ``yices``, and
 two seconds with ``bitwuzla`` once the sums were free values.
+
+The fit bit of the bypass is taken one cycle ahead. It compares the weight
+plus the step *h* and the maximum suffix of its cycle with the normal
+``window_up``, and the weight plus *h* and the minimum suffix with the
+normal ``-window_down``, with *h* in carry-save form. The harness registers
+*h* plus each extremum of that cycle as the peak and the floor (``peak_q``,
+``floor_q``). The fit lemma needs the weight plus every ghost sum of the
+next cycle within the normal window budgets. As one task, with the fit
+arithmetic of six entries against all fourteen bounds in each query, it was
+open after 15 minutes in the round before. It is now proved in three steps
+per domain. The room tasks relate each fit bit to the peak or the floor
+alone, one task per side. The cover task places every ghost sum between the
+floor and the peak. The fit task is then a chain of two comparisons per sum
+within one cycle. The split by side matters: with both sides in one task
+the room group took 4 to 13 minutes per domain, and split it takes under
+three.
+
+The table lists the tasks of the engine step, what each proves and what
+it assumes. Every assumption is proved by the task named with it.
 
 .. list-table:: Lemma groups of the engine step
    :header-rows: 1
@@ -871,71 +905,130 @@ two seconds with ``bitwuzla`` once the sums were free values.
      - The queue port contract less the scan lemma, on one queue from a
        reset
      - Nothing
+   * - ``budget_ports_scan``
+     - The scan lemma item of the contract, on one queue from a reset, and
+       that the harness copy of the accepted directions equals the queue's
+     - The lemma on the next accept vector (``budget_scan_*``), the heads
+       and rotated copy (``budget_rotation``), the step item
+       (``budget_ports``), at most one urgent candidate and a permutation
+       order copy (``budget_order``)
    * - ``budget_window_0`` to ``_3``
      - The ghost sums equal the sums of the harness history and lie within
        *j* x 186, the window sums of the charged check are the step plus a
        ghost sum, each extremum register *k* of the window unit lies in
        range, covers the sums of the newest 0 to *k* + 1 steps and equals
        one of them, and the harness fallback register equals the engine's
-     - The step range
+     - The step range (``budget_ports``)
+   * - ``budget_fit_up_0`` to ``_3``
+     - A set fit bit bounds the weight by the normal ``up`` and
+       ``window_up``, and the weight plus the peak by the normal
+       ``window_up``
+     - The window group, the flags and the step range (``budget_ports``)
+   * - ``budget_fit_down_0`` to ``_3``
+     - A set fit bit bounds the weight plus the floor by the normal
+       ``-window_down``
+     - As ``budget_fit_up``
+   * - ``budget_fit_cover_0`` to ``_3``
+     - The peak lies within -186 and 7 x 186, the floor within -7 x 186 and
+       186, and every ghost sum lies between the floor and the peak
+     - The window group and the step range
    * - ``budget_fit_0`` to ``_3``
      - A set fit bit bounds the weight by the normal ``up`` and
        ``window_up`` and every ghost sum plus the weight by the normal
        window budgets
-     - The window group and the flags
+     - The window group, the flags, the step range, the room groups
+       (``budget_fit_up``, ``budget_fit_down``) and the cover group
    * - ``budget_grant_0`` to ``_3``
      - The step is 0 when the domain is frozen or not charged, and
        otherwise lies between the bounds of the entries accepted in the
        cycle before
-     - The step item of the contract
+     - The window group, and the accepts, step and step range items
+       (``budget_ports``)
    * - ``budget_engine_0`` to ``_3``
      - P1 on ``step_o`` (``step_ok`` and ``window_ok`` of
        ``bdt_formal_window``), every ghost sum within the looser of the two
        window budgets, and the extrema within 1023
-     - The whole contract, the window, fit and grant groups
+     - The whole contract (``budget_ports``, ``budget_ports_scan``), the
+       window, fit and grant groups
 
-The results below were run on this machine while it was heavily shared
-(load average 20 to 77 on 8 cores). The rows of ``budget_engine``,
-``budget_ports``, ``budget_order``, the grant group and the window group of
-domains 1 and 2 are from ``run_formal.py``, the others
-from runs outside it with the same scripts as the tasks.
+The runs below were made through ``run_formal.py`` on the tree as
+committed, three tasks at a time, on a machine shared with other work
+(load average 9 to 13 on 8 cores). Every task of the table is a
+k-induction with ``smtbmc``, and the seconds are wall-clock time.
 
 .. list-table:: Runs of the engine step
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Seconds
+     - Result
+   * - ``budget_ports``
+     - ``smtbmc bitwuzla``, k = 1
+     - 14
+     - PASS
+   * - ``budget_ports_scan``
+     - ``smtbmc bitwuzla``, k = 1
+     - 306
+     - PASS
+   * - ``budget_order``
+     - ``smtbmc yices``, k = 3
+     - 9
+     - PASS
+   * - ``budget_window_0`` to ``_3``
+     - ``smtbmc bitwuzla``, k = 1
+     - 104, 103, 79 and 86
+     - PASS
+   * - ``budget_fit_up_0`` to ``_3``
+     - ``smtbmc bitwuzla``, k = 1
+     - 48, 147, 37 and 37
+     - PASS
+   * - ``budget_fit_down_0`` to ``_3``
+     - ``smtbmc bitwuzla``, k = 1
+     - 47, 50, 31 and 30
+     - PASS
+   * - ``budget_fit_cover_0`` to ``_3``
+     - ``smtbmc bitwuzla``, k = 1
+     - 14, 14, 15 and 14
+     - PASS
+   * - ``budget_fit_0`` to ``_3``
+     - ``smtbmc bitwuzla``, k = 1
+     - 29, 24, 20 and 21
+     - PASS
+   * - ``budget_grant_0`` to ``_3``
+     - ``smtbmc bitwuzla``, k = 1
+     - 23, 53, 22 and 20
+     - PASS
+   * - ``budget_engine_0`` to ``_3``
+     - ``smtbmc bitwuzla``, k = 1
+     - 259, 234, 220 and 251
+     - PASS
+   * - ``budget`` (P1 at the clock enables, Section 4)
+     - ``smtbmc yices``, k = 2
+     - 154
+     - PASS
+
+At the start of the round, before the fit lemma was split,
+``budget_window_3`` and ``budget_engine_1`` to ``_3`` were run as they
+stood and passed in 82, 199, 201 and 215 seconds.
+
+The forms below were run before the present tasks and are kept for
+comparison. The first rows are from the round before, on a machine loaded
+to a load average of 20 to 77, the last ones from this round.
+
+.. list-table:: Earlier forms of the engine step
    :header-rows: 1
 
    * - Task or check
      - Engine
      - Seconds
      - Result
-   * - ``budget_engine`` (former task, scan checks cut, final scan)
+   * - ``budget_engine`` (former task over every domain, scan checks
+       cut, final scan)
      - ``smtbmc bitwuzla``, k = 2
      - 1229
      - TIMEOUT: base case passed, induction step open
-   * - ``budget_ports``
-     - ``smtbmc bitwuzla``, k = 1
-     - 43
-     - PASS
-   * - ``budget_order``
-     - ``smtbmc yices``, k = 3
-     - 23
-     - PASS
-   * - ``budget_grant_0`` to ``budget_grant_3``
-     - ``smtbmc bitwuzla``, k = 1
-     - 62, 216, 46 and 43
-     - PASS
-   * - ``budget_window_0`` to ``budget_window_2``
-     - ``smtbmc bitwuzla``, k = 1
-     - 275, 214 and 196
-     - PASS
-   * - ``budget_engine_0``
-     - ``smtbmc bitwuzla``, k = 1
-     - 641
-     - PASS
-   * - ``budget_fit_0``
-     - ``smtbmc bitwuzla``, k = 1
-     - Over 900
-     - Open when the round ended, base case passed
-   * - ``budget_window_0``, earlier forms with the extrema over adder chains
+   * - ``budget_window_0``, extrema over adder chains
      - ``smtbmc bitwuzla``, k = 1, and ``abc pdr``
      - 300 to 900
      - Stopped open
@@ -955,13 +1048,60 @@ from runs outside it with the same scripts as the tasks.
      - ``smtbmc bitwuzla`` and ``yices``, k = 1
      - 600
      - TIMEOUT
+   * - ``budget_fit_0`` as one task on the ghost sums
+     - ``smtbmc bitwuzla``, k = 1
+     - Over 900
+     - Open when the round ended, base case passed
+   * - Room group with both sides in one task, domains 0 to 3
+     - ``smtbmc bitwuzla``, k = 1
+     - 438, 781, 241 and 245
+     - PASS
+   * - Room group with both sides in one task, domain 0
+     - ``abc pdr``
+     - 322
+     - Stopped with frame 2 open
 
-With the ghost sums, the window group of domains 0 to 2 and the budget
-group of domain 0 are proved. P1 on ``step_o`` of domain 0 therefore holds
-given the fit group of domain 0, which was still open after 15 minutes
-when the round ended. The window group of domain 3 and the fit and budget
-groups of domains 1 to 3 were not run. P1 on ``step_o`` stays undecided,
-and those tasks are listed in ``known_failures.list``.
+As a check of the new tasks, the deliberate test bugs below were applied
+to copies of the harness or the RTL, one at a time. Each task was run on
+its copy as a bounded search of 8 steps from a reset with ``smtbmc
+bitwuzla``. The bugs are not part of the design or of any build.
+
+.. list-table:: Deliberate test bugs for the engine step tasks
+   :header-rows: 1
+
+   * - Test bug
+     - Task
+     - Result
+   * - The port item without its exception for a bypass in the cycle
+       before (harness copy)
+     - ``budget_ports_scan``
+     - FAIL at step 2
+   * - The port item read against the fallback input of its own cycle
+       (harness copy)
+     - ``budget_ports_scan``
+     - FAIL at step 3
+   * - The upper room tightened by 1 (harness copy)
+     - ``budget_fit_up_0``
+     - FAIL at step 2
+   * - The fit bit without its lower term, the case of Section 6 (RTL
+       copy of ``bdt_adm_bypass``)
+     - ``budget_fit_down_0``
+     - FAIL at step 2
+   * - The fit bound tightened by 1 (harness copy)
+     - ``budget_fit_0``
+     - FAIL at step 2
+
+With these tasks P1 on ``step_o`` is proved unbounded at 4 domains and 6
+entries, for each of the four domains. Every group of the table and every
+item of the queue port contract is proved by a named task, so the
+translation of the scan lemma to the ports is no longer argued from the
+queue source. ``budget`` proves P1 at the clock enables from P1 on
+``step_o``, P2 (``edges_avail``, with ``requests_grant`` and
+``count_range``) and P6 (``step``). Those five tasks and the 37 scan lemma
+tasks were run on the same tree after the runs above, three at a time, and
+all passed in a run of 796 seconds. P1 is therefore proved unbounded on
+the step and at the clock enables at 4 domains and 6 entries, within the
+limits given in Section 9, and no task of P1 is open.
 
 5. Runs and results
 ===================
@@ -1020,10 +1160,11 @@ missing from ``ci.list`` or a listed task does not exist.
 
 The CI set holds the scan lemma tasks (``budget_prefix`` to
 ``budget_scan_urgent``, 37 tasks), ``budget_ports``, ``budget_order``,
-``budget``,
+``budget_fit_cover_0`` to ``budget_fit_cover_3``, ``budget_fit_0`` to
+``budget_fit_3``, ``budget``,
 ``requests_grant``, ``available``, ``edges_avail``, ``edges_free``,
 ``edges_cover``, ``count_range``, ``step``, ``latency_case``,
-``latency_urgent``, ``b2_first`` and ``b2_last``, 51 tasks in all.
+``latency_urgent``, ``b2_first`` and ``b2_last``, 59 tasks in all.
 The other engine step tasks of Section 4.2 run only in the full run. ``requests_open`` and
 ``requests_kept``,
 which take about 10 minutes each alone, the four cover tasks, ``b2_aging``
@@ -1032,7 +1173,9 @@ undecided tasks are reported from the list.
 
 The CI set of 51 tasks was run whole in ``.ci/run`` on a clean clone, at
 eight jobs beside a synthesis run. All 51 passed, and the run took 661
-seconds against its budget of 840. An earlier run of the 49 tasks before
+seconds against its budget of 840. The eight cover and fit tasks of the
+engine step, 12 to 33 seconds each alone (Section 4.2), joined the set
+after that run, and the set has not been run whole with them. An earlier run of the 49 tasks before
 ``budget_ports`` and ``latency_urgent``, through ``make formal-ci
 FORMAL_JOBS=4`` on a machine shared with other work (load average 5 to 18
 on 8 cores during the run), passed in 471 seconds. The scan lemma tasks took 3 to 234
@@ -1265,9 +1408,12 @@ Seconds are the solver's wall-clock time on a shared machine.
      - unbounded (k = 3)
      - 23
      - PASS
-   * - ``budget_window_0`` to ``budget_window_3``, ``budget_fit_0`` to
-       ``budget_fit_3``, ``budget_grant_0`` to ``budget_grant_3``,
-       ``budget_engine_0`` to ``budget_engine_3``
+   * - ``budget_ports_scan``, ``budget_window_0`` to ``budget_window_3``,
+       ``budget_fit_up_0`` to ``budget_fit_up_3``, ``budget_fit_down_0``
+       to ``budget_fit_down_3``, ``budget_fit_cover_0`` to
+       ``budget_fit_cover_3``, ``budget_fit_0`` to ``budget_fit_3``,
+       ``budget_grant_0`` to ``budget_grant_3``, ``budget_engine_0`` to
+       ``budget_engine_3``
      - smtbmc bitwuzla
      - unbounded (k = 1)
      - See Section 4.2
@@ -1888,22 +2034,15 @@ that every sub-clock fall is the step of the OFF grant before it.
 
 The following is not proved, or is proved only in part.
 
-* P1 on ``step_o`` is not proved. The engine step is split by domain and
-  lemma group with the queue outputs cut to their port contract (Section
-  4.2). ``budget_ports``, ``budget_order``, the grant group of every domain,
-  the window group of domains 0 to 2 and the budget group of domain 0
-  pass. The fit group of domain 0 was undecided when the round ended, and
-  the window group of domain 3 and the fit and budget groups of domains 1
-  to 3 were not run. The
-  former monolithic ``budget_engine`` timed out at 1229 seconds on the
-  final scan with its base case at k = 2 passed, and was replaced by the
-  per-domain tasks. The link from the scan lemma of the queue tasks to the
-  ports is argued from the queue source, not proved. Every other link is
-  proved: P2 (``edges_avail``), the scan lemmas on one queue and their side
-  conditions in the engine, the step match P6 and the step from the engine
-  to the clock enables (``budget``), all with free fallback and the
-  progressive row. ``budget`` assumes P1 on ``step_o``, so it carries the
-  same gap.
+* P1 is proved at the formal size only: 11 modules, 4 domains of at most
+  6 entries, ``FormalFloorplan`` and one progressive row. The proof of P1
+  on ``step_o`` is a set of tasks joined by assumptions, each proved by the
+  task named in Section 4.2. That the assumptions form no cycle was checked
+  by reading the tables of Sections 4 and 4.2, not by a tool.
+  ``budget_ports_scan`` names signals inside ``bdt_adm_queue`` and its scan
+  module. P1 at the clock enables (``budget``) rests on P1 on
+  ``step_o``, P2 (``edges_avail``) and P6 (``step``), with free fallback and
+  the progressive row.
 * The position-order scan is not proved equivalent to the scan it
   replaced (Section 4): the check of the final queue at *N* = 6 timed out
   with ``smtbmc yices`` and ``abc pdr``. The scan lemmas prove what the
