@@ -12,6 +12,7 @@
 task automatic apb_transfer(input bit write, input int unsigned address,
                             input logic [31:0] data, input logic [3:0] strobe,
                             output logic [31:0] read_data, output bit error);
+  /*verilator no_inline_task*/
   apb_random   = 1'b0;
   apb_directed = 1'b1;
   apb_addr     = ApbAddrWidth'(address);
@@ -36,6 +37,7 @@ endtask
 task automatic apb_access(input bit write, input int unsigned address,
                           input logic [31:0] data, input logic [3:0] strobe,
                           output logic [31:0] read_data, output bit error);
+  /*verilator no_inline_task*/
   apb_random   = 1'b0;
   apb_directed = 1'b1;
   apb_addr     = ApbAddrWidth'(address);
@@ -54,12 +56,14 @@ task automatic apb_access(input bit write, input int unsigned address,
 endtask
 
 task automatic apb_read_word(input int unsigned address, output logic [31:0] value);
+  /*verilator no_inline_task*/
   bit error;
   apb_transfer(1'b0, address, '0, 4'h0, value, error);
   if (error) fail($sformatf("read of %h ended with pslverr_o", address));
 endtask
 
 task automatic apb_write_word(input int unsigned address, input logic [31:0] value);
+  /*verilator no_inline_task*/
   logic [31:0] unused;
   bit          error;
   apb_transfer(1'b1, address, value, 4'hF, unused, error);
@@ -68,6 +72,7 @@ endtask
 
 task automatic expect_read(input int unsigned address, input logic [31:0] expected,
                            input string what);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   apb_read_word(address, value);
   if (value !== expected) begin
@@ -80,27 +85,32 @@ endtask
 // ============================================================================
 
 function automatic logic [31:0] module_reset_word(input int unsigned m);
+  /*verilator no_inline_task*/
   module_cfg_t cfg;
   cfg = ResetConfig.module_cfg[m];
   return {8'd0, cfg.deglitch, cfg.settle, cfg.residency, cfg.idle_threshold};
 endfunction
 
 function automatic int unsigned shadow_address(input int unsigned d, input int unsigned offset);
+  /*verilator no_inline_task*/
   return RegShadowBase + RegShadowStride * d + offset;
 endfunction
 
 localparam int unsigned ShadowWords = 9;
 
 function automatic int unsigned shadow_offset(input int unsigned word);
+  /*verilator no_inline_task*/
   return 4 * word;
 endfunction
 
 function automatic logic [31:0] domain_word(input domain_cfg_array_t cfg, input int unsigned d,
                                             input int unsigned offset);
+  /*verilator no_inline_task*/
   return regs.shadow_word(cfg, d, offset);
 endfunction
 
 task automatic write_shadow(input domain_cfg_array_t cfg);
+  /*verilator no_inline_task*/
   for (int unsigned d = 0; d < NumDomains; d++) begin
     for (int unsigned word = 0; word < ShadowWords; word++) begin
       apb_write_word(shadow_address(d, shadow_offset(word)),
@@ -111,6 +121,7 @@ endtask
 
 // Only the words that differ from the shadow set
 task automatic write_shadow_changes(input domain_cfg_array_t cfg);
+  /*verilator no_inline_task*/
   for (int unsigned d = 0; d < NumDomains; d++) begin
     for (int unsigned word = 0; word < ShadowWords; word++) begin
       if (domain_word(cfg, d, shadow_offset(word)) !== regs.shadow_word(regs.shadow, d,
@@ -124,6 +135,7 @@ endtask
 
 // Every shadow word read back against a set
 task automatic check_shadow(input domain_cfg_array_t cfg, input string what);
+  /*verilator no_inline_task*/
   for (int unsigned d = 0; d < NumDomains; d++) begin
     for (int unsigned word = 0; word < ShadowWords; word++) begin
       expect_read(shadow_address(d, shadow_offset(word)),
@@ -133,11 +145,13 @@ task automatic check_shadow(input domain_cfg_array_t cfg, input string what);
 endtask
 
 function automatic domain_cfg_array_t reset_domains();
+  /*verilator no_inline_task*/
   return regs.clean_domains(ResetConfig.domain);
 endfunction
 
 function automatic int unsigned enabled_count_in(input domain_cfg_array_t cfg,
                                                  input int unsigned m);
+  /*verilator no_inline_task*/
   int unsigned count;
   count = 0;
   for (int unsigned d = 0; d < NumDomains; d++) begin
@@ -155,6 +169,7 @@ endfunction
 // queue orders, heavier weights, tighter budgets, and shared modules of even
 // number dropped from their last domain, which changes entry classes.
 function automatic domain_cfg_array_t changed_domains();
+  /*verilator no_inline_task*/
   domain_cfg_array_t cfg;
   int                last [MaxModules];
   int unsigned       module_id;
@@ -192,6 +207,7 @@ endfunction
 // r + 1 through the swap cycle (Section on the commit).
 task automatic commit_and_follow(output longint request, output longint decision,
                                  output longint swap, output bit accepted);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   bit          error;
   longint      decided_at;
@@ -243,6 +259,7 @@ endtask
 
 function automatic logic [31:0] result_word(input int unsigned code, input int unsigned d,
                                             input int unsigned entry, input int unsigned m);
+  /*verilator no_inline_task*/
   return {10'd0, 6'(m), 4'd0, 4'(entry), 4'(d), 4'(code)};
 endfunction
 
@@ -253,6 +270,7 @@ endfunction
 // Pending transitions survive a commit and are each granted once under the new
 // set; budgets are charged against the set that accepted each step.
 task automatic o5_round(input domain_cfg_array_t next, input bit wake, input string label);
+  /*verilator no_inline_task*/
   longint      request;
   longint      decision;
   longint      swap;
@@ -340,6 +358,7 @@ task automatic o5_round(input domain_cfg_array_t next, input bit wake, input str
 endtask
 
 task automatic test_cfg_o5_commit_pending();
+  /*verilator no_inline_task*/
   cycle_limit = 20000;
   stop_random_traffic();
   reset_for(3);
@@ -358,6 +377,7 @@ endtask
 // Shadow writes of every class in every cycle of a commit are refused, and the
 // swapped set reads back as the validated one.
 task automatic test_cfg_l3_busy_refusal();
+  /*verilator no_inline_task*/
   domain_cfg_array_t next;
   domain_cfg_array_t prior;
   logic [31:0]       value;
@@ -447,6 +467,7 @@ typedef enum int unsigned {
 // First entry of module m in the floorplan
 function automatic void first_entry(input int unsigned m, output int unsigned domain,
                                     output int unsigned entry);
+  /*verilator no_inline_task*/
   for (int unsigned d = 0; d < NumDomains; d++) begin
     for (int unsigned e = 0; e < NumEntries; e++) begin
       if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == m) begin
@@ -461,6 +482,7 @@ function automatic void first_entry(input int unsigned m, output int unsigned do
 endfunction
 
 function automatic int unsigned module_entry(input int unsigned d, input int unsigned m);
+  /*verilator no_inline_task*/
   for (int unsigned e = 0; e < NumEntries; e++) begin
     if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == m) return e;
   end
@@ -471,6 +493,7 @@ endfunction
 // priority, and the result the specification gives for it.
 function automatic domain_cfg_array_t rejected_set(input reject_kind_e kind,
                                                    output logic [31:0] expected);
+  /*verilator no_inline_task*/
   domain_cfg_array_t cfg;
   int unsigned       d;
   int unsigned       e;
@@ -526,6 +549,7 @@ function automatic domain_cfg_array_t rejected_set(input reject_kind_e kind,
 endfunction
 
 task automatic reject_case(input reject_kind_e kind);
+  /*verilator no_inline_task*/
   domain_cfg_array_t bad;
   domain_cfg_array_t active_before;
   logic [31:0]       expected;
@@ -584,18 +608,22 @@ task automatic reject_case(input reject_kind_e kind);
 endtask
 
 task automatic test_cfg_reject_order();
+  /*verilator no_inline_task*/
   reject_case(RejectOrder);
 endtask
 
 task automatic test_cfg_reject_weight_normal();
+  /*verilator no_inline_task*/
   reject_case(RejectNormal);
 endtask
 
 task automatic test_cfg_reject_weight_fallback();
+  /*verilator no_inline_task*/
   reject_case(RejectFallback);
 endtask
 
 task automatic test_cfg_reject_no_domain();
+  /*verilator no_inline_task*/
   reject_case(RejectNoDomain);
 endtask
 
@@ -606,6 +634,7 @@ endtask
 // Counters under traffic, a droop and a commit, compared with the model on every
 // read; the checks below add the rules that hold whatever the traffic.
 task automatic test_cfg_telemetry();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   logic [31:0] last [MaxDomains][4];
   bit          error;
@@ -697,6 +726,7 @@ endtask
 // row in RESET_CONFIG, slot by slot in ascending domain number; zero for an
 // unused row and without the sequencer
 function automatic logic [31:0] effective_reset_word(input int unsigned row);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   int unsigned slot;
   int unsigned m;
@@ -720,6 +750,7 @@ function automatic logic [31:0] effective_reset_word(input int unsigned row);
 endfunction
 
 task automatic test_apb_map();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   bit          error;
   reg_decode_t where;
@@ -797,6 +828,7 @@ endtask
 // register tables. Every protection value gives the same result.
 task automatic strobe_case(input int unsigned address, input logic [31:0] fields,
                            input logic [31:0] restore);
+  /*verilator no_inline_task*/
   logic [31:0] prior;
   logic [31:0] data;
   logic [31:0] value;
@@ -816,6 +848,7 @@ task automatic strobe_case(input int unsigned address, input logic [31:0] fields
 endtask
 
 task automatic test_apb_strobes_prot();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   logic [31:0] first;
   bit          error;
@@ -915,6 +948,7 @@ endtask
 // Polls a register until a bit reads 1
 task automatic wait_bit(input int unsigned address, input int unsigned bit_index,
                         input int unsigned limit, input string what);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   longint      start;
   start = cycle;
@@ -930,6 +964,7 @@ endtask
 // loses while the flag is set, and irq_o falls the cycle after the status clear.
 task automatic flag_case(input int unsigned flag_address, input int unsigned flag_bit,
                          input int unsigned irq_bit, input string what);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   bit          error;
   longint      clear_cycle;
@@ -974,6 +1009,7 @@ task automatic flag_case(input int unsigned flag_address, input int unsigned fla
 endtask
 
 task automatic test_apb_irq_flags();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   bit          error;
   int unsigned hinted;
@@ -1050,15 +1086,18 @@ endtask
 localparam int unsigned ChatterModule = ModCrypto;
 
 function automatic int unsigned chatter_flag_address();
+  /*verilator no_inline_task*/
   return RegAccessFlag0 + 4 * (ChatterModule / 32);
 endfunction
 
 function automatic logic [31:0] monitor_word(input int unsigned chatter_limit);
+  /*verilator no_inline_task*/
   return {8'd0, ResetConfig.global_cfg.stuck_limit, 12'd0, 4'(chatter_limit)};
 endfunction
 
 // Reads the chatter module's flag in the access phase of the next cycle
 task automatic expect_chatter_flag(input bit expected, input string what);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   bit          error;
   apb_access(1'b0, chatter_flag_address(), '0, '0, value, error);
@@ -1070,6 +1109,7 @@ task automatic expect_chatter_flag(input bit expected, input string what);
 endtask
 
 task automatic expect_access_status(input bit expected, input string what);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   apb_read_word(RegIrqStatus, value);
   if (value[IrqAccess] !== expected) begin
@@ -1081,6 +1121,7 @@ endtask
 // One withdrawn demand with the flag read in the cycle of the falling edge
 // and in the next one
 task automatic withdraw_and_read(input bit in_edge_cycle, input bit after, input string what);
+  /*verilator no_inline_task*/
   set_access(ChatterModule, 1'b1);
   tick();
   set_access(ChatterModule, 1'b0);
@@ -1093,6 +1134,7 @@ endtask
 // Write of 1 to the flag in access phase a; the clear acts in a + 1, so the
 // flag reads 0 from a + 2 unless a withdrawal in a + 1 sets it again.
 task automatic clear_chatter_flag(input bit withdraw_with_clear, input string what);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   bit          error;
   set_access(ChatterModule, withdraw_with_clear);
@@ -1104,6 +1146,7 @@ task automatic clear_chatter_flag(input bit withdraw_with_clear, input string wh
 endtask
 
 task automatic chatter_start();
+  /*verilator no_inline_task*/
   cycle_limit = 20000;
   stop_random_traffic();
   reset_for(3);
@@ -1114,6 +1157,7 @@ endtask
 // The count of withdrawn demands is above a limit lowered under it, and the
 // flag waits for the next withdrawn demand.
 task automatic test_chatter_lowered_limit();
+  /*verilator no_inline_task*/
   chatter_start();
 
   // Three withdrawals stay below the reset limit of 4
@@ -1153,6 +1197,7 @@ endtask
 // A clear while the module is unavailable leaves the count, so the flag
 // stays clear until the next withdrawn demand, which sets it at once.
 task automatic test_chatter_clear_unavailable();
+  /*verilator no_inline_task*/
   longint last_high;
   chatter_start();
 
@@ -1201,6 +1246,7 @@ endtask
 // Reset asserted in an access phase and in the middle of a commit; an access
 // phase in the first cycle after reset completes.
 task automatic test_apb_reset();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   bit          error;
   domain_cfg_array_t next;
@@ -1269,6 +1315,7 @@ endtask
 // ============================================================================
 
 function automatic logic [31:0] count_word(input sub_count_array_t counts);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   value = '0;
   for (int unsigned r = 0; r < MaxProgressive; r++) begin
@@ -1278,6 +1325,7 @@ function automatic logic [31:0] count_word(input sub_count_array_t counts);
 endfunction
 
 function automatic int unsigned sub_clocks_on(input int unsigned row);
+  /*verilator no_inline_task*/
   int unsigned count;
   count = 0;
   for (int unsigned k = 0; k < MaxSubEntries; k++) if (sub_clk_en_o[row][k]) count++;
@@ -1287,6 +1335,7 @@ endfunction
 // Row 2 above its map count and row 4 at zero: the commit reports row 2. In the
 // reduced build the register reads zero and the commit is done.
 task automatic test_cfg_reject_sub_count();
+  /*verilator no_inline_task*/
   sub_count_array_t counts;
   logic [31:0]      value;
   bit               error;
@@ -1333,6 +1382,7 @@ endtask
 // are counted on each row.
 task automatic walk_rows(input int unsigned bank, input int unsigned vector, input bit wake,
                          output int unsigned bank_steps, output int unsigned vector_steps);
+  /*verilator no_inline_task*/
   int unsigned bank_last;
   int unsigned vector_last;
   longint      start;
@@ -1362,6 +1412,7 @@ function automatic domain_cfg_array_t covering_domains(input int unsigned bank,
                                                        input int unsigned bank_factor,
                                                        input int unsigned vector,
                                                        input int unsigned vector_factor);
+  /*verilator no_inline_task*/
   domain_cfg_array_t cfg;
   int unsigned       module_id;
   cfg = reset_domains();
@@ -1378,6 +1429,7 @@ function automatic domain_cfg_array_t covering_domains(input int unsigned bank,
 endfunction
 
 task automatic test_cfg_sub_count_commit();
+  /*verilator no_inline_task*/
   sub_count_array_t counts;
   int unsigned      bank;
   int unsigned      vector;

@@ -60,6 +60,7 @@ initial begin
 end
 
 function automatic int clamp_code(input int code);
+  /*verilator no_inline_task*/
   if (code < 0) return 0;
   if (code > 255) return 255;
   return code;
@@ -153,6 +154,7 @@ function automatic bit drive_test_sensor(input int unsigned d);
 endfunction
 
 function automatic void sensors_healthy();
+  /*verilator no_inline_task*/
   for (int unsigned d = 0; d < MaxDomains; d++) begin
     sensor_mode[d]       = SensorHealthy;
     sensor_gap[d]        = 1'b0;
@@ -164,11 +166,13 @@ endfunction
 
 function automatic void sensor_at(input int unsigned d, input sensor_mode_e mode,
                                   input int level);
+  /*verilator no_inline_task*/
   sensor_mode[d]  = mode;
   sensor_level[d] = level;
 endfunction
 
 function automatic void load_sensor_trace();
+  /*verilator no_inline_task*/
   for (int unsigned i = 0; i < SensorTraceLength; i++) sensor_trace[i] = 'x;
   $readmemh(SensorTraceFile, sensor_trace);
   for (int unsigned i = 0; i < SensorTraceLength; i++) begin
@@ -183,6 +187,7 @@ endfunction
 // ============================================================================
 
 function automatic bit module_in_domain(input int unsigned m, input int unsigned d);
+  /*verilator no_inline_task*/
   for (int unsigned e = 0; e < NumEntries; e++) begin
     if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == m &&
         setup_cfg.domain[d].entry[e].enable) begin
@@ -195,6 +200,7 @@ endfunction
 // Clock enables of the domain's modules that changed since the last call
 function automatic int unsigned domain_changes(input int unsigned d,
                                                inout logic [MaxModules-1:0] last);
+  /*verilator no_inline_task*/
   int unsigned count;
   count = 0;
   for (int unsigned m = 0; m < NumModules; m++) begin
@@ -206,6 +212,7 @@ function automatic int unsigned domain_changes(input int unsigned d,
 endfunction
 
 function automatic int unsigned enabled_domains(input int unsigned m);
+  /*verilator no_inline_task*/
   int unsigned count;
   count = 0;
   for (int unsigned d = 0; d < NumDomains; d++) if (module_in_domain(m, d)) count++;
@@ -215,6 +222,7 @@ endfunction
 // Dense random traffic on the certain modules of the domain. Shared modules stay
 // quiet, so the steps of the domain are exactly its accepted entries.
 function automatic void busy_domain(input int unsigned d);
+  /*verilator no_inline_task*/
   for (int unsigned m = 0; m < NumModules; m++) begin
     if (module_in_domain(m, d) && enabled_domains(m) == 1) begin
       cores[m].set_random(48, 3, 0);
@@ -225,6 +233,7 @@ endfunction
 
 // Random traffic and hints of the random test on the certain modules only
 function automatic void certain_traffic();
+  /*verilator no_inline_task*/
   random_traffic(10);
   hint_allowed = '0;
   for (int unsigned m = 0; m < NumModules; m++) begin
@@ -234,6 +243,7 @@ function automatic void certain_traffic();
 endfunction
 
 function automatic int unsigned droop_persistence();
+  /*verilator no_inline_task*/
   return (setup_cfg.droop_cfg.persistence == 0) ? 1 : int'(setup_cfg.droop_cfg.persistence);
 endfunction
 
@@ -251,6 +261,7 @@ endfunction
 // start + persistence, and throttle_o must show the level at most 3 cycles later
 // (2 by the pipeline of the droop loop).
 task automatic test_droop_throttle_latency();
+  /*verilator no_inline_task*/
   longint    start    [MaxDomains];
   longint    complete [MaxDomains];
   longint    rise     [MaxDomains];
@@ -349,6 +360,7 @@ endtask
 // lowers the level, and fallback budgets replace the freeze, so admission
 // resumes in the faulty domains. Domain 9 has no fault and returns to none.
 task automatic test_droop_l4_fault_kinds();
+  /*verilator no_inline_task*/
   int unsigned           fault_domain [6];
   string                 fault_name   [6];
   longint                flag_cycle   [6];
@@ -484,6 +496,7 @@ endtask
 // fits and waits until the step of a + 4 leaves the suffix, so it is accepted in
 // a + 10 and its clock rises in a + 12.
 task automatic l6_case(input int fault_offset, input longint expected_second);
+  /*verilator no_inline_task*/
   longint a;
   longint rise [4];
   int unsigned modules [4];
@@ -522,6 +535,7 @@ task automatic l6_case(input int fault_offset, input longint expected_second);
 endtask
 
 task automatic test_droop_l6_fallback_mid_window();
+  /*verilator no_inline_task*/
   if (setup != SetupDefault) fail("droop_l6_fallback_mid_window needs the default configuration");
   cycle_limit = 20000;
   reset_for(3);
@@ -544,6 +558,7 @@ endtask
 // domain is frozen, and from then on it admits on fallback budgets. Domain 12
 // plays the whole trace unchanged as a reference.
 task automatic test_droop_stuck_mid_scale();
+  /*verilator no_inline_task*/
   int unsigned           stuck_domain;
   int unsigned           reference;
   longint                trace_start;
@@ -656,6 +671,7 @@ endtask
 // granted within the bound a + T + 9 + 9 Q of the grant latency. U is granted once
 // F has recovered.
 task automatic test_droop_l2_frozen_refusal();
+  /*verilator no_inline_task*/
   int unsigned modules [4];
   string       names   [4];
   longint      rise    [4];
@@ -752,6 +768,7 @@ endtask
 // +disturb=allowed the sensors carry no droop and every round has faults, so
 // the grant bound is checked through fallbacks on nearly every grant.
 task automatic test_droop_random();
+  /*verilator no_inline_task*/
   int unsigned cycles;
   int unsigned rounds;
   int unsigned throttle_cycles;

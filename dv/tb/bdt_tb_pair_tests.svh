@@ -22,18 +22,22 @@ localparam int unsigned PairLowBudget   = 8;
 // A count of 2 leaves a last step of five sub-entries of 2 each, covered by a
 // weight of 10. Without the sequencer the bank gates whole and draws 12.
 function automatic int unsigned pair_high();
+  /*verilator no_inline_task*/
   return PROGRESSIVE_EN ? 10 : 14;
 endfunction
 
 function automatic int unsigned pair_low();
+  /*verilator no_inline_task*/
   return PROGRESSIVE_EN ? 2 : 12;
 endfunction
 
 function automatic int unsigned pair_steps(input int unsigned count);
+  /*verilator no_inline_task*/
   return PROGRESSIVE_EN ? count : 1;
 endfunction
 
 function automatic int unsigned pair_bank();
+  /*verilator no_inline_task*/
   return prog_module(PairRow);
 endfunction
 
@@ -43,6 +47,7 @@ endfunction
 
 function automatic budget_set_t pair_budgets(input int unsigned per_cycle,
                                              input int unsigned window);
+  /*verilator no_inline_task*/
   return '{up:          budget_t'(per_cycle),
            down:        budget_t'(per_cycle),
            window_up:   window_budget_t'(window),
@@ -56,6 +61,7 @@ function automatic domain_cfg_array_t pair_set(input int unsigned weight,
                                                input budget_set_t normal,
                                                input budget_set_t fallback,
                                                input bit          domain_enabled = 1'b1);
+  /*verilator no_inline_task*/
   domain_cfg_array_t cfg;
   cfg = reset_domains();
   for (int unsigned d = 0; d < NumDomains; d++) begin
@@ -73,6 +79,7 @@ function automatic domain_cfg_array_t pair_set(input int unsigned weight,
 endfunction
 
 task automatic pair_write(input domain_cfg_array_t cfg, input int unsigned count);
+  /*verilator no_inline_task*/
   sub_count_array_t counts;
   counts          = ResetConfig.sub_count;
   counts[PairRow] = sub_count_t'(count);
@@ -83,6 +90,7 @@ endtask
 // Commit with the result expected; returns the swap cycle, or the decision
 // cycle of a rejection.
 task automatic pair_commit(input logic [31:0] expected, input string what, output longint when);
+  /*verilator no_inline_task*/
   longint request;
   longint decision;
   longint swap;
@@ -95,11 +103,13 @@ task automatic pair_commit(input logic [31:0] expected, input string what, outpu
 endtask
 
 function automatic logic [31:0] pair_done();
+  /*verilator no_inline_task*/
   return result_word(1, 0, 0, 0);
 endfunction
 
 task automatic pair_commit_set(input domain_cfg_array_t cfg, input int unsigned count,
                                input string what);
+  /*verilator no_inline_task*/
   longint when;
   pair_write(cfg, count);
   pair_commit(pair_done(), what, when);
@@ -110,6 +120,7 @@ endtask
 // ============================================================================
 
 task automatic pair_clear_telemetry();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   bit          error;
   apb_access(1'b1, RegCtrl, 32'h2, 4'h1, value, error);
@@ -120,6 +131,7 @@ endtask
 // RAMP_UP or RAMP_DOWN reports it
 task automatic pair_expect_ramp(input int unsigned d, input bit up, input int unsigned expected,
                                 input string what);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   apb_read_word(RegTelemBase + RegTelemStride * d + (up ? 8 : 12), value);
   $display("  %s: %s of domain %0d reads %0d, expected %0d", what, up ? "RAMP_UP" : "RAMP_DOWN",
@@ -134,6 +146,7 @@ endtask
 // domain 3
 task automatic pair_expect_ramps(input bit up, input int unsigned expected, input string what,
                                  input bit with_pair_domain = 1'b1);
+  /*verilator no_inline_task*/
   for (int unsigned d = 0; d < NumDomains; d++) begin
     if (d == PairDomain && !with_pair_domain) continue;
     for (int unsigned e = 0; e < NumEntries; e++) begin
@@ -147,6 +160,7 @@ endtask
 // Steps of the bank's row until it is available, or until it and the
 // neighbour are off
 task automatic pair_walk(input bit wake, input bit with_neighbour, output int unsigned steps);
+  /*verilator no_inline_task*/
   int unsigned last;
   longint      start;
   int unsigned m;
@@ -174,6 +188,7 @@ endtask
 function automatic logic [31:0] pair_effective_word(input int unsigned count,
                                                     input int unsigned weight,
                                                     input bit          domain_enabled);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   int unsigned slot;
   value = '0;
@@ -195,6 +210,7 @@ endfunction
 
 task automatic pair_expect_effective(input int unsigned count, input int unsigned weight,
                                      input string what, input bit domain_enabled = 1'b1);
+  /*verilator no_inline_task*/
   logic [31:0] expected;
   expected = pair_effective_word(count, weight, domain_enabled);
   $display("  %s: EFFECTIVE%0d expected %h", what, PairRow, expected);
@@ -203,12 +219,14 @@ endtask
 
 task automatic pair_expect_steps(input int unsigned steps, input int unsigned expected,
                                  input string what);
+  /*verilator no_inline_task*/
   $display("  %s: %0d steps, expected %0d", what, steps, expected);
   if (steps != expected) fail($sformatf("%s: the bank walked in %0d steps, expected %0d", what,
                                         steps, expected));
 endtask
 
 task automatic pair_start(input string name);
+  /*verilator no_inline_task*/
   if (SETUP != SetupDefault && SETUP != SetupProg) begin
     fail($sformatf("%s needs the default or the progressive configuration", name));
   end
@@ -233,6 +251,7 @@ endtask
 task automatic pair_park_across_commit(input bit with_neighbour, output int unsigned early,
                                        output int unsigned late, output longint swap,
                                        output longint last_fall);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   bit          error;
   longint      request;
@@ -287,6 +306,7 @@ endtask
 // Without the sequencer the bank parks in one step, charged the weight of the
 // set in force in its S2 cycle.
 task automatic test_r2_commit_during_walk();
+  /*verilator no_inline_task*/
   int unsigned       steps;
   int unsigned       early;
   int unsigned       late;
@@ -346,6 +366,7 @@ endtask
 // flight it is idle on and takes (6, 2), so it walks down in six steps of 2.
 // Without the sequencer the step is charged the new weight.
 task automatic test_r2_registered_request();
+  /*verilator no_inline_task*/
   int unsigned       steps;
   logic [31:0]       value;
   bit                error;
@@ -423,6 +444,7 @@ endtask
 // sequencer no commit ends with code 7. The accepted low budgets are undone
 // before anything switches in domain 3.
 function automatic domain_cfg_array_t pair_low_set(input int unsigned bank_weight);
+  /*verilator no_inline_task*/
   domain_cfg_array_t cfg;
   cfg = pair_set(bank_weight, pair_budgets(PairLowBudget, PairLowBudget),
                  pair_budgets(PairLowBudget, PairLowBudget));
@@ -435,6 +457,7 @@ function automatic domain_cfg_array_t pair_low_set(input int unsigned bank_weigh
 endfunction
 
 task automatic pair_expect_in_use(input string what);
+  /*verilator no_inline_task*/
   logic [31:0] expected;
   longint      when;
   expected = PROGRESSIVE_EN ? result_word(7, PairDomain, module_entry(PairDomain, pair_bank()),
@@ -445,6 +468,7 @@ task automatic pair_expect_in_use(input string what);
 endtask
 
 task automatic test_r2_reject_weight_in_use();
+  /*verilator no_inline_task*/
   int unsigned       steps;
   longint            when;
   domain_cfg_array_t restore;
@@ -505,6 +529,7 @@ endtask
 // next walk down makes six steps of 2. Without the sequencer the bank is OFF
 // before the hold and its ON step after the swap is charged the new weight.
 task automatic test_r2_reversal_across_commit();
+  /*verilator no_inline_task*/
   int unsigned       steps;
   int unsigned       ups;
   int unsigned       downs;
@@ -593,6 +618,7 @@ endtask
 // in the domains its pair enables, stays within budget. Once at rest the bank
 // loads the enable and its next walk up is charged 10 in domain 3 too.
 task automatic test_r2_enable_across_commit();
+  /*verilator no_inline_task*/
   int unsigned steps;
   int unsigned early;
   int unsigned late;
@@ -643,6 +669,7 @@ endtask
 // every sub-entry still on. Its walk down with the neighbour then makes six
 // steps of 2.
 task automatic test_r2_busy_on_load();
+  /*verilator no_inline_task*/
   int unsigned       steps;
   int unsigned       m;
   longint            when;
@@ -699,6 +726,7 @@ endtask
 // meets the cycle after the pair changed, and the bypass still takes it under
 // the fit bit of the new pair: clk_en_o rises two cycles after the hint.
 task automatic test_r2_hint_after_load();
+  /*verilator no_inline_task*/
   bit [MaxModules-1:0] hinted;
   longint              request;
   longint              decision;

@@ -10,17 +10,20 @@
 
 // Steps of one walk: the sub-entry count with the sequencer, 1 without it
 function automatic int unsigned prog_steps(input int unsigned row);
+  /*verilator no_inline_task*/
   int unsigned count;
   count = int'(ProgressiveMap[row].sub_count);
   return (PROGRESSIVE_EN && count >= 2) ? count : 1;
 endfunction
 
 function automatic int unsigned prog_module(input int unsigned row);
+  /*verilator no_inline_task*/
   return int'(ProgressiveMap[row].module_id);
 endfunction
 
 // Position from the ports: sub-entries on, or the clock enable of a whole module
 function automatic int unsigned prog_position(input int unsigned row);
+  /*verilator no_inline_task*/
   int unsigned position;
   if (prog_steps(row) == 1) return clk_en_o[prog_module(row)] ? 1 : 0;
   position = 0;
@@ -29,21 +32,25 @@ function automatic int unsigned prog_position(input int unsigned row);
 endfunction
 
 function automatic int unsigned prog_settle(input int unsigned m);
+  /*verilator no_inline_task*/
   return (setup_cfg.module_cfg[m].settle == 0) ? 1 : int'(setup_cfg.module_cfg[m].settle);
 endfunction
 
 function automatic int unsigned prog_threshold(input int unsigned m);
+  /*verilator no_inline_task*/
   int unsigned threshold;
   threshold = int'(setup_cfg.module_cfg[m].idle_threshold);
   return (threshold < IdleMin) ? IdleMin : threshold;
 endfunction
 
 function automatic string prog_wake_name(input bit use_hint);
+  /*verilator no_inline_task*/
   if (use_hint) return "hint";
   return "demand";
 endfunction
 
 function automatic longint prog_max(input longint a, input longint b);
+  /*verilator no_inline_task*/
   return (a > b) ? a : b;
 endfunction
 
@@ -60,6 +67,7 @@ longint      prog_avail_up[$];
 longint      prog_avail_dn[$];
 
 function automatic void prog_watch(input int unsigned row);
+  /*verilator no_inline_task*/
   prog_row_watched    = row;
   prog_last_position  = prog_position(row);
   prog_last_available = available_o[prog_module(row)];
@@ -70,6 +78,7 @@ function automatic void prog_watch(input int unsigned row);
 endfunction
 
 task automatic prog_tick();
+  /*verilator no_inline_task*/
   int unsigned position;
   bit          available;
   tick();
@@ -84,6 +93,7 @@ task automatic prog_tick();
 endtask
 
 function automatic int unsigned prog_count_after(input longint edges[$], input longint from);
+  /*verilator no_inline_task*/
   int unsigned count;
   count = 0;
   foreach (edges[i]) if (edges[i] > from) count++;
@@ -99,6 +109,7 @@ localparam int unsigned ProgNoWalk     = 3;
 
 function automatic int unsigned prog_situation(input bit walking, input bit registered,
                                                input bit in_flight);
+  /*verilator no_inline_task*/
   if (!walking) return ProgNoWalk;
   if (in_flight) return ProgInFlight;
   if (registered) return ProgRegistered;
@@ -107,17 +118,20 @@ endfunction
 
 // The model's registered state of the coming cycle: walking up with a sub-entry off
 function automatic bit prog_walking_up(input int unsigned m);
+  /*verilator no_inline_task*/
   if (model.sequencer[m] == null) return 1'b0;
   return model.sequencer[m].state == GateWaking &&
          model.sequencer[m].position < model.sequencer[m].sub_count;
 endfunction
 
 function automatic bit prog_walking_down(input int unsigned m);
+  /*verilator no_inline_task*/
   if (model.sequencer[m] == null) return model.state[m] == GateParking;
   return model.sequencer[m].state == GateParking;
 endfunction
 
 task automatic prog_wait_off(input int unsigned row, input int unsigned limit);
+  /*verilator no_inline_task*/
   longint start;
   start = cycle;
   while (prog_position(row) != 0 || available_o[prog_module(row)]) begin
@@ -130,6 +144,7 @@ task automatic prog_wait_off(input int unsigned row, input int unsigned limit);
 endtask
 
 task automatic prog_wait_available(input int unsigned row, input int unsigned limit);
+  /*verilator no_inline_task*/
   longint start;
   start = cycle;
   while (available_o[prog_module(row)] !== 1'b1) begin
@@ -153,6 +168,7 @@ endtask
 // two cycles past available_o and then park. Every edge is compared with the
 // earliest walk timing, which holds because nothing else is switching.
 task automatic prog_walk_rows(input bit [MaxProgressive-1:0] rows, input bit use_hint);
+  /*verilator no_inline_task*/
   longint      start;
   longint      first_grant [MaxProgressive];
   longint      rise        [MaxProgressive][MaxSubEntries];
@@ -269,6 +285,7 @@ task automatic prog_walk_rows(input bit [MaxProgressive-1:0] rows, input bit use
 endtask
 
 task automatic test_prog_walk();
+  /*verilator no_inline_task*/
   bit [MaxProgressive-1:0] all_rows;
   cycle_limit = 30000;
   reset_for(3);
@@ -305,6 +322,7 @@ endtask
 // sub-entry returns in w + 4 and available_o rises S cycles later. Without the
 // sequencer the module is OFF when the wake comes and wakes through its latch.
 task automatic l5_case(input int unsigned row, input bit use_hint);
+  /*verilator no_inline_task*/
   int unsigned m;
   int unsigned n;
   int unsigned settle;
@@ -382,6 +400,7 @@ task automatic l5_case(input int unsigned row, input bit use_hint);
 endtask
 
 task automatic test_l5_walk_back();
+  /*verilator no_inline_task*/
   int unsigned rows [2];
   if (setup != SetupProg) fail("l5_walk_back needs the progressive configuration");
   cycle_limit = 20000;
@@ -410,6 +429,7 @@ endtask
 // sub-entry on.
 task automatic reversal_on_case(input int unsigned row, input int unsigned j,
                                 inout int unsigned situations [4]);
+  /*verilator no_inline_task*/
   int unsigned m;
   int unsigned n;
   int unsigned reached;
@@ -477,6 +497,7 @@ task automatic reversal_on_case(input int unsigned row, input int unsigned j,
 endtask
 
 task automatic test_prog_reversal_on();
+  /*verilator no_inline_task*/
   int unsigned situations [4];
   int unsigned m;
   int unsigned last_j;
@@ -517,6 +538,7 @@ endtask
 task automatic reversal_off_case(input int unsigned row, input int unsigned j,
                                  input bit use_hint, inout int unsigned situations [4],
                                  output bit off_at_wake);
+  /*verilator no_inline_task*/
   int unsigned m;
   int unsigned n;
   int unsigned situation;
@@ -624,6 +646,7 @@ task automatic reversal_off_case(input int unsigned row, input int unsigned j,
 endtask
 
 task automatic test_prog_reversal_off();
+  /*verilator no_inline_task*/
   int unsigned situations [4];
   int unsigned m;
   int unsigned cases;
@@ -707,6 +730,7 @@ endtask
 
 // Invariants of the watched row in the current cycle
 function automatic void commit_row_check(input int unsigned row, input string what);
+  /*verilator no_inline_task*/
   int unsigned m;
   int unsigned wired;
   m     = prog_module(row);
@@ -726,6 +750,7 @@ endfunction
 // commits. Nothing may be pending from the commit request to the swap, because
 // the model does not hold admission. Returns the swap cycle.
 task automatic commit_count(input int unsigned row, input int unsigned count, output longint swap);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   logic [31:0] read_data;
   bit          error;
@@ -779,6 +804,7 @@ bit     commit_sub_last [MaxSubEntries];
 bit     commit_avail_last;
 
 function automatic void commit_watch_clear(input int unsigned row);
+  /*verilator no_inline_task*/
   for (int unsigned k = 0; k < MaxSubEntries; k++) begin
     commit_rise[k].delete();
     commit_fall[k].delete();
@@ -789,6 +815,7 @@ function automatic void commit_watch_clear(input int unsigned row);
 endfunction
 
 task automatic commit_tick(input int unsigned row);
+  /*verilator no_inline_task*/
   tick();
   commit_row_check(row, "l5_commit");
   for (int unsigned k = 0; k < MaxSubEntries; k++) begin
@@ -802,6 +829,7 @@ endtask
 
 // Step of each sub-clock in a walk of the given count
 function automatic int unsigned commit_step_of(input int unsigned k, input int unsigned count);
+  /*verilator no_inline_task*/
   return (k + 1 < count) ? k : count - 1;
 endfunction
 
@@ -809,6 +837,7 @@ endfunction
 // the count from idle expiry; returns the number of distinct fall cycles.
 function automatic int unsigned commit_check_falls(input int unsigned row, input int unsigned steps,
                                                    input longint expiry, input string what);
+  /*verilator no_inline_task*/
   longint      expected;
   longint      cycles [$];
   int unsigned step;
@@ -837,6 +866,7 @@ endfunction
 // loads while idle on.
 task automatic commit_walk(input int unsigned row, input int unsigned count,
                            input int unsigned new_count, input string what);
+  /*verilator no_inline_task*/
   int unsigned m;
   int unsigned wired;
   int unsigned steps;
@@ -908,6 +938,7 @@ task automatic commit_walk(input int unsigned row, input int unsigned count,
 endtask
 
 task automatic test_l5_commit_count();
+  /*verilator no_inline_task*/
   longint swap;
   if (setup != SetupProg) fail("l5_commit_count needs the progressive configuration");
   cycle_limit = 20000;
@@ -935,6 +966,7 @@ localparam int unsigned FreezeModule = ModL2Bank0 + 3;
 localparam int unsigned FreezeDomain = 13;
 
 task automatic test_prog_off_dropped_by_freeze();
+  /*verilator no_inline_task*/
   int unsigned m;
   int unsigned row;
   longint      start;

@@ -11,6 +11,7 @@
 function automatic void set_module_entry(inout domain_cfg_array_t cfg, input int unsigned d,
                                          input int unsigned m, input bit enable,
                                          input int unsigned weight);
+  /*verilator no_inline_task*/
   cfg[d].entry[module_entry(d, m)].enable = enable;
   cfg[d].entry[module_entry(d, m)].weight = weight_t'(weight);
 endfunction
@@ -18,6 +19,7 @@ endfunction
 // Requests a commit of the shadow set already written and returns its request
 // cycle c and the decision cycle r = c + D + 2.
 task automatic queue_commit_request(output longint request, output longint decision);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   bit          error;
   apb_access(1'b1, RegCtrl, 32'h1, 4'h1, value, error);
@@ -29,6 +31,7 @@ endtask
 // Cycle in which clk_en_o of each listed module rises, watched up to a limit
 task automatic watch_rises(input bit [MaxModules-1:0] modules, input longint last_cycle,
                            output longint rise [MaxModules]);
+  /*verilator no_inline_task*/
   for (int unsigned m = 0; m < MaxModules; m++) rise[m] = -1;
   while (cycle < last_cycle) begin
     tick();
@@ -40,6 +43,7 @@ endtask
 
 task automatic expect_rise(input longint rise [MaxModules], input int unsigned m,
                            input longint expected, input string what);
+  /*verilator no_inline_task*/
   $display("  %s: clk_en_o[%0d] rose in %0d, expected %0d", what, m, rise[m], expected);
   if (rise[m] != expected) begin
     fail($sformatf("%s: clk_en_o of module %0d rose in %0d, expected %0d", what, m, rise[m],
@@ -65,6 +69,7 @@ localparam int unsigned OrderOutside = 1;   // certain in domain 5, whose order 
 localparam int unsigned OrderWeight  = 7;
 
 function automatic domain_cfg_array_t order_set(input bit permuted);
+  /*verilator no_inline_task*/
   domain_cfg_array_t cfg;
   cfg = reset_domains();
   set_module_entry(cfg, 5, OrderSecond, 1'b0, 6);
@@ -91,6 +96,7 @@ endfunction
 // cycle from s + 2. The old order from the same head would give entries 4,
 // 0, 1 and 2.
 task automatic test_q2_commit_permutes_order();
+  /*verilator no_inline_task*/
   bit [MaxModules-1:0] waiting;
   longint              request;
   longint              decision;
@@ -176,6 +182,7 @@ localparam int unsigned LoadAdded    = 23;  // certain in domain 1
 localparam int unsigned LoadOutside  = ModCrypto;
 
 function automatic domain_cfg_array_t load_set(input bit second_domain);
+  /*verilator no_inline_task*/
   domain_cfg_array_t cfg;
   int unsigned       bank;
   cfg  = reset_domains();
@@ -191,6 +198,7 @@ function automatic domain_cfg_array_t load_set(input bit second_domain);
 endfunction
 
 function automatic logic [31:0] load_effective_word(input bit second_domain);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   value = effective_reset_word(LoadRow);
   value[27:24] = second_domain ? 4'b0011 : 4'b0001;
@@ -198,6 +206,7 @@ function automatic logic [31:0] load_effective_word(input bit second_domain);
 endfunction
 
 task automatic test_q2_effective_enable_load();
+  /*verilator no_inline_task*/
   bit [MaxModules-1:0] waiting;
   longint              request;
   longint              decision;

@@ -13,6 +13,7 @@
 // ----------------------------------------------------------------------------
 
 task automatic test_random();
+  /*verilator no_inline_task*/
   int unsigned cycles;
   int unsigned phases;
   if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
@@ -38,6 +39,7 @@ endtask
 // Probe module 22 is alone in domain 0 once the other modules of that domain are
 // held low, so its first wake after reset has a fixed timing.
 task automatic test_reset_mid_traffic();
+  /*verilator no_inline_task*/
   int unsigned probe;
   int unsigned hold;
   longint      first;
@@ -130,6 +132,7 @@ endtask
 // Module 45 lies in domains 0, 1, 4 and 5. Domain 5 is kept busy by its other
 // modules while domains 0 and 1 stay quiet.
 task automatic test_shared_one_side();
+  /*verilator no_inline_task*/
   int unsigned shared_module;
   int unsigned busy_modules [6];
   longint      registered;
@@ -194,6 +197,7 @@ endtask
 // the OFF request.
 task automatic on_off_case(input int offset, input int unsigned on_module,
                            input int unsigned off_module);
+  /*verilator no_inline_task*/
   longint last_high;
   longint expiry;
   longint on_access;
@@ -239,6 +243,7 @@ task automatic on_off_case(input int offset, input int unsigned on_module,
 endtask
 
 task automatic test_on_off_cancel();
+  /*verilator no_inline_task*/
   if (setup != SetupTest) fail("on_off_cancel needs the test configuration");
   cycle_limit = 20000;
   reset_for(3);
@@ -259,6 +264,7 @@ endtask
 // Modules 22, 36 and 37 are certain in domain 0 with weight 10 and budgets of 10.
 // 22 parks; 36 and 37 ask to wake right after, so no window may hold both ONs.
 task automatic l1_case(input int first_offset, input int second_offset);
+  /*verilator no_inline_task*/
   longint last_high;
   longint expiry;
   longint first_rise;
@@ -308,6 +314,7 @@ task automatic l1_case(input int first_offset, input int second_offset);
 endtask
 
 task automatic test_l1_off_then_two_on();
+  /*verilator no_inline_task*/
   if (setup != SetupTest) fail("l1_off_then_two_on needs the test configuration");
   cycle_limit = 20000;
   reset_for(3);
@@ -326,6 +333,7 @@ endtask
 // ----------------------------------------------------------------------------
 
 task automatic test_wake_all();
+  /*verilator no_inline_task*/
   longint start;
   longint rise  [MaxModules];
   longint last_rise;
@@ -375,6 +383,7 @@ endtask
 
 // Demand first holds in expiry + offset, with expiry the cycle idle first holds.
 task automatic o3_case(input int unsigned m, input int offset);
+  /*verilator no_inline_task*/
   longint last_high;
   longint expiry;
   longint demand_cycle;
@@ -433,6 +442,7 @@ task automatic o3_case(input int unsigned m, input int offset);
 endtask
 
 task automatic test_o3_parking_race();
+  /*verilator no_inline_task*/
   int unsigned modules [2];
   cycle_limit = 30000;
   if (setup != SetupTest) fail("o3_parking_race needs the test configuration");
@@ -452,6 +462,7 @@ endtask
 
 // Domain 4 under DefaultConfig: up 16, window 32.
 task automatic test_o4_back_to_back();
+  /*verilator no_inline_task*/
   int unsigned wave [5];
   longint      start;
   longint      rise [5];
@@ -552,6 +563,7 @@ endtask
 // ----------------------------------------------------------------------------
 
 task automatic test_sub_clk_follow();
+  /*verilator no_inline_task*/
   bit          seen_high [MaxProgressive];
   bit          seen_low  [MaxProgressive];
   int unsigned module_id;
@@ -588,6 +600,7 @@ endtask
 // ----------------------------------------------------------------------------
 
 task automatic pulse(input int unsigned m);
+  /*verilator no_inline_task*/
   set_access(m, 1'b1);
   tick();
   set_access(m, 1'b0);
@@ -596,6 +609,7 @@ endtask
 
 // Check that a module with no demand stays available (flagged) or gates off.
 task automatic expect_stays_on(input int unsigned m, input bit stays, input string what);
+  /*verilator no_inline_task*/
   longint start;
   bit     went_off;
   start = cycle;
@@ -610,6 +624,7 @@ task automatic expect_stays_on(input int unsigned m, input bit stays, input stri
 endtask
 
 task automatic test_demand_level();
+  /*verilator no_inline_task*/
   longint start;
   longint last_high;
   longint rise_cycle;
@@ -709,6 +724,7 @@ endtask
 // ----------------------------------------------------------------------------
 
 task automatic test_b2_shared_latency();
+  /*verilator no_inline_task*/
   longint start;
   longint registered;
   longint rise [MaxModules];
@@ -775,6 +791,7 @@ endtask
 // the OFF module is granted once through the bypass; a hint on a module that is
 // already on asks for nothing. Without the preemptive path hints do nothing.
 task automatic test_o1_held_hint();
+  /*verilator no_inline_task*/
   int unsigned m;
   longint      start;
   longint      rise_cycle;
@@ -841,6 +858,7 @@ endtask
 // 257th cycle; the hint is masked from then on, so the module parks although the
 // line stays high, and a later hint is still masked. Access still wakes it.
 task automatic test_hint_stuck();
+  /*verilator no_inline_task*/
   int unsigned m;
   longint      start;
   longint      fall_cycle;
@@ -906,6 +924,7 @@ endtask
 // clear. The grant must come within the bound of the grant-latency rule.
 task automatic v1_round(input int unsigned offset_a, input int unsigned offset_b,
                         output longint waited, output longint margin);
+  /*verilator no_inline_task*/
   int unsigned target;
   longint      start;
   longint      raise_a [V1Neighbours];
@@ -1009,6 +1028,7 @@ task automatic v1_round(input int unsigned offset_a, input int unsigned offset_b
 endtask
 
 task automatic test_v1_alternate_acceptance();
+  /*verilator no_inline_task*/
   int unsigned offsets_a [$];
   int unsigned offsets_b [$];
   longint      waited;
@@ -1049,6 +1069,7 @@ endtask
 // later.
 task automatic idle_case(input int unsigned index, input int unsigned extra,
                          input int unsigned pulse_after);
+  /*verilator no_inline_task*/
   int unsigned m;
   int unsigned threshold;
   int unsigned acting;
@@ -1111,6 +1132,7 @@ task automatic idle_case(input int unsigned index, input int unsigned extra,
 endtask
 
 task automatic test_idle_thresholds();
+  /*verilator no_inline_task*/
   if (setup != SetupTest) fail("idle_thresholds needs the test configuration");
   cycle_limit = 10000;
   reset_for(3);
@@ -1158,6 +1180,7 @@ endtask
 // tests run to the checker's module count, because Verilator unrolls a loop with
 // a constant bound at every call and the bench then takes hours to compile.
 function automatic logic [MaxDomains-1:0] domains_of(input int unsigned m);
+  /*verilator no_inline_task*/
   logic [MaxDomains-1:0] mask;
   mask = '0;
   for (int unsigned k = 0; k < monitor.member_count[m]; k++) begin
@@ -1170,6 +1193,7 @@ endfunction
 // for ten cycles, so they are idle and their windows hold no step.
 function automatic void expect_idle_domains(input logic [MaxDomains-1:0] domains,
                                             input string what);
+  /*verilator no_inline_task*/
   int busy_module;
   int edge_age;
   busy_module = -1;
@@ -1195,6 +1219,7 @@ endfunction
 // or -1 where none follows within 40 cycles.
 task automatic hint_and_watch(input bit [MaxModules-1:0] hinted, input string what,
                               output longint hint_cycle, output longint rise [MaxModules]);
+  /*verilator no_inline_task*/
   logic [MaxDomains-1:0] domains;
   int                    not_off;
   domains = '0;
@@ -1225,6 +1250,7 @@ endtask
 function automatic void score_hints(input bit [MaxModules-1:0] hinted, input longint hint_cycle,
                                     input longint rise [MaxModules], input string what,
                                     inout longint worst, inout int unsigned cases);
+  /*verilator no_inline_task*/
   longint latency;
   int     late;
   int     silent;
@@ -1256,6 +1282,7 @@ function automatic void score_hints(input bit [MaxModules-1:0] hinted, input lon
 endfunction
 
 task automatic hint_release();
+  /*verilator no_inline_task*/
   for (int unsigned m = 0; m < monitor.num_modules; m++) begin
     if (force_enable[m]) set_access(m, 1'b0);
   end
@@ -1267,6 +1294,7 @@ endtask
 // A hint on a module that is ON reloads its decay counter, and a hint in the first
 // cycle of PARKING returns it to ON. Without the preemptive path neither happens.
 task automatic hint_on_parking(input int unsigned m);
+  /*verilator no_inline_task*/
   longint last_high;
   longint park_cycle;
   longint expected_park;
@@ -1313,6 +1341,7 @@ task automatic hint_on_parking(input int unsigned m);
 endtask
 
 task automatic test_hint_wake_latency();
+  /*verilator no_inline_task*/
   bit [MaxModules-1:0]   hinted;
   logic [MaxDomains-1:0] taken;
   logic [MaxDomains-1:0] domains;
@@ -1424,6 +1453,7 @@ localparam int unsigned O2Registered  = ModIrf0;
 localparam int unsigned O2Busy        = ModMul0 + 1;
 
 task automatic o2_case(input bit window_variant);
+  /*verilator no_inline_task*/
   int unsigned a;
   int unsigned history_module [$];
   int          history_offset [$];
@@ -1560,6 +1590,7 @@ task automatic o2_case(input bit window_variant);
 endtask
 
 task automatic test_o2_bypass_and_request();
+  /*verilator no_inline_task*/
   if (setup != SetupDefault && setup != SetupTest) begin
     fail("o2_bypass_and_request needs the default weights in domains 4 and 5");
   end
@@ -1577,6 +1608,7 @@ endtask
 
 // Flag of module m, read in an access phase of its own in the next cycle
 task automatic read_access_flag(input int unsigned m, output bit flag);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   bit          error;
   apb_access(1'b0, RegAccessFlag0 + 4 * (m / 32), '0, '0, value, error);
@@ -1588,6 +1620,7 @@ endtask
 // expected there. No module may be flagged stuck, and the flag registers must
 // hold exactly the model's chatter flags.
 task automatic expect_no_stuck_flag(input string what);
+  /*verilator no_inline_task*/
   logic [31:0] value;
   int unsigned chattering;
   chattering = 0;
@@ -1613,6 +1646,7 @@ endtask
 // stuck check says, raises irq_o and holds the module on until the flag is
 // cleared. A line busy for 4095 cycles at the default limit is not flagged.
 task automatic test_stuck_access_limit();
+  /*verilator no_inline_task*/
   localparam int unsigned TickPeriod = 1 << StuckTickWidth;
   localparam int unsigned Limit      = 2;
   localparam int unsigned BusyLoop   = 4095;

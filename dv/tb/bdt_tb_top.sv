@@ -167,7 +167,14 @@ module bdt_tb_top
   // Failure and messages
   // ==========================================================================
 
+  // The no_inline_task metacomment keeps a task out of the coroutine of each
+  // caller, so the bench compiles in reasonable time. Such a task may use the
+  // bench state, but the scheduler does not see those references, so every
+  // write to a port of the governor stays in code inlined into its process.
+  /* verilator lint_off IMPURE */
+
   function automatic string module_history(input int unsigned m);
+    /*verilator no_inline_task*/
     string text;
     text = $sformatf("module %0d, newest first, access/clk_en/available:", m);
     for (int unsigned i = 0; i < HistoryDepth; i++) begin
@@ -178,6 +185,7 @@ module bdt_tb_top
   endfunction
 
   function automatic void fail(input string reason);
+    /*verilator no_inline_task*/
     $display("TEST FAILED: %s", reason);
     if (fail_context != "") $display("  while %s", fail_context);
     $fatal(1, "test %s seed %0d failed", test_name, seed);
@@ -186,12 +194,14 @@ module bdt_tb_top
   // With +mismatch_continue a difference from the model is counted and the run goes
   // on, so that the checks of a test can still report; the test fails at its end.
   function automatic void mismatch(input string reason);
+    /*verilator no_inline_task*/
     if (!mismatch_continue) fail(reason);
     if (mismatches == 0) first_mismatch = reason;
     mismatches++;
   endfunction
 
   function automatic void figure(input string name, input longint value, input string unit);
+    /*verilator no_inline_task*/
     $display("FIGURE %s %0d %s", name, value, unit);
   endfunction
 
@@ -593,16 +603,19 @@ module bdt_tb_top
   end
 
   task automatic tick();
+    /*verilator no_inline_task*/
     @(cycle_done);
   endtask
 
   task automatic ticks(input int unsigned count);
+    /*verilator no_inline_task*/
     repeat (count) tick();
   endtask
 
   // Reset held for a number of cycles, released at the start of the next tick,
   // then the run-time setup written
   task automatic reset_for(input int unsigned count);
+    /*verilator no_inline_task*/
     reset_request = 1'b1;
     ticks(count);
     reset_request = 1'b0;
@@ -614,15 +627,18 @@ module bdt_tb_top
   // ==========================================================================
 
   function automatic void set_access(input int unsigned m, input bit value);
+    /*verilator no_inline_task*/
     force_enable[m] = 1'b1;
     force_value[m]  = value;
   endfunction
 
   function automatic void free_access(input int unsigned m);
+    /*verilator no_inline_task*/
     force_enable[m] = 1'b0;
   endfunction
 
   function automatic void stop_random_traffic();
+    /*verilator no_inline_task*/
     for (int unsigned m = 0; m < NumModules; m++) cores[m].random_on = 1'b0;
     random_side_inputs = 1'b0;
     apb_random         = 1'b0;
@@ -630,6 +646,7 @@ module bdt_tb_top
 
   // Per-module profiles drawn from the seed; a third of the modules start at once.
   function automatic void random_traffic(input int unsigned pulse_share);
+    /*verilator no_inline_task*/
     int unsigned profile;
     for (int unsigned m = 0; m < NumModules; m++) begin
       profile = $urandom_range(4, 0);
@@ -648,6 +665,7 @@ module bdt_tb_top
   endfunction
 
   function automatic bit cores_busy();
+    /*verilator no_inline_task*/
     for (int unsigned m = 0; m < NumModules; m++) begin
       if (cores[m].busy() || (force_enable[m] && force_value[m])) return 1'b1;
     end
@@ -657,6 +675,7 @@ module bdt_tb_top
   // Traffic stops, every request is served and every module that is not flagged
   // gates off.
   task automatic drain(input int unsigned limit);
+    /*verilator no_inline_task*/
     longint start;
     bit     settled;
     stop_random_traffic();
@@ -683,6 +702,7 @@ module bdt_tb_top
   endtask
 
   function automatic int unsigned flagged_on();
+    /*verilator no_inline_task*/
     int unsigned count;
     count = 0;
     for (int unsigned m = 0; m < NumModules; m++) if (clk_en_o[m]) count++;
@@ -690,6 +710,7 @@ module bdt_tb_top
   endfunction
 
   task automatic wait_available(input int unsigned m, input int unsigned limit);
+    /*verilator no_inline_task*/
     longint start;
     start = cycle;
     while (available_o[m] !== 1'b1) begin
@@ -700,6 +721,7 @@ module bdt_tb_top
   endtask
 
   task automatic wait_off(input int unsigned m, input int unsigned limit);
+    /*verilator no_inline_task*/
     longint start;
     start = cycle;
     while (clk_en_o[m] !== 1'b0) begin
@@ -713,6 +735,7 @@ module bdt_tb_top
   // last cycle with access high.
   task automatic hold_until_available(input int unsigned m, input int unsigned extra,
                                       output longint last_high);
+    /*verilator no_inline_task*/
     set_access(m, 1'b1);
     tick();
     wait_available(m, 400);
@@ -722,6 +745,7 @@ module bdt_tb_top
   endtask
 
   function automatic void report_figures();
+    /*verilator no_inline_task*/
     monitor.report("  ");
     real_current.report("  ");
     figure("worst_wake_latency", monitor.worst_wake_latency, "cycles from demand to clk_en_o");
@@ -780,6 +804,7 @@ module bdt_tb_top
   // after a reset the set of the selected setup is written through the APB slave
   // and committed. Demands and hints are held low meanwhile and given back after.
   task automatic apply_setup();
+    /*verilator no_inline_task*/
     bit                  saved_side_inputs;
     bit                  saved_apb_random;
     bit                  saved_apb_directed;
@@ -966,6 +991,7 @@ module bdt_tb_top
   end
 
   function automatic void finish_test();
+    /*verilator no_inline_task*/
     $display("  %0d cycles, %0d APB access phases checked, commits swapped %0d, rejected %0d",
              cycle, apb_checked, regs.commits_done, regs.commits_rejected);
     $display("  real current checked in %0d domain steps", real_current.steps_checked);
