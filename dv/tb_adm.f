@@ -14,4 +14,5 @@ dv/tb/bdt_adm_source_pkg.sv
 dv/tb/bdt_adm_check_pkg.sv
 dv/tb/bdt_adm_tb_pkg.sv
 dv/tb/bdt_adm_bench_pkg.sv
+dv/tb/bdt_adm_test_pkg.sv
 dv/tb/bdt_adm_tb.sv

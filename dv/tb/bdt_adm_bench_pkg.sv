@@ -14,6 +14,7 @@ package bdt_adm_bench_pkg;
   localparam int unsigned RatePrecision = 10000;
   localparam int unsigned DeniedWidth   = EntryIdWidth + 1;
 
+  typedef logic [MaxModules-1:0]             module_vector_t;
   typedef logic [MaxDomains*SumWidth-1:0]    step_vector_t;
   typedef logic [MaxDomains*DeniedWidth-1:0] denied_vector_t;
 
@@ -64,6 +65,7 @@ package bdt_adm_bench_pkg;
     bit                     swap_now;
     request_t [MaxModules-1:0] drive_req;
     logic [MaxModules-1:0]  drive_off;
+    logic                   drive_rst_n;
 
     // random traffic, in parts of RatePrecision per module and cycle
     int unsigned            rate_wake_off;
@@ -113,6 +115,18 @@ package bdt_adm_bench_pkg;
     int                     last_grant_cycle[MaxModules];
     bit                     last_grant_bypass[MaxModules];
 
+    // ========================================================================
+    // Outputs sampled at the falling edge
+    // ========================================================================
+
+    module_vector_t         out_grant;
+    module_vector_t         out_grant_on;
+    module_vector_t         out_flight;
+    logic                   out_busy;
+    step_vector_t           out_step;
+    denied_vector_t         out_denied;
+    event                   sampled;
+
     function new(int unsigned num_modules, int unsigned num_domains, int unsigned num_entries,
                  floorplan_t floorplan);
       this.num_modules = num_modules;
@@ -147,6 +161,7 @@ package bdt_adm_bench_pkg;
       bypass_total   = 0;
       compare_cycles = 0;
       verbose        = 1'b0;
+      drive_rst_n    = 1'b0;
       quiet_traffic();
     endfunction
 
@@ -258,9 +273,11 @@ package bdt_adm_bench_pkg;
       swap_now         = 1'b0;
       drive_req        = '0;
       drive_off        = '1;
+      drive_rst_n      = 1'b0;
     endfunction
 
     function void end_reset();
+      drive_rst_n       = 1'b1;
       req_last          = '0;
       hint_last         = '0;
       off_last          = '0;
@@ -540,6 +557,17 @@ package bdt_adm_bench_pkg;
       fallback_q        = fallback_in;
       cfg_last          = cfg_active;
       swap_now          = 1'b0;
+    endfunction
+
+    function void capture(input module_vector_t dut_grant, input module_vector_t dut_grant_on,
+                          input module_vector_t dut_flight, input logic dut_busy,
+                          input step_vector_t dut_step, input denied_vector_t dut_denied);
+      out_grant    = dut_grant;
+      out_grant_on = dut_grant_on;
+      out_flight   = dut_flight;
+      out_busy     = dut_busy;
+      out_step     = dut_step;
+      out_denied   = dut_denied;
     endfunction
 
     // Snapshot of the grant counts for await_grants
