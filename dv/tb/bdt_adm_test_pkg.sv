@@ -96,15 +96,18 @@ package bdt_adm_test_pkg;
       figure("bound_violations", $sformatf("%0d", bench.late_count));
     endfunction
 
-    function void end_test();
+    // The engine still sees the rising edge that registers the inputs of
+    // the last cycle, so its assertions check that cycle too.
+    task end_test();
       if (bench.error_count > 0) end_failed(bench.first_error);
       if (bench.compare_cycles == 0 || bench.budget.charged_steps == 0) end_failed("no grant was checked");
       if (verdict) return;
+      @(bench.sampled);
       verdict = 1'b1;
       print_figures();
       $display("TEST PASSED");
       $finish;
-    endfunction
+    endtask
 
     // ========================================================================
     // One clock cycle
