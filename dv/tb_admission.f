@@ -9,4 +9,5 @@ rtl/bdt_adm_grant.sv
 rtl/bdt_adm_aging.sv
 rtl/bdt_adm_bypass.sv
 rtl/bdt_admission.sv
+dv/tb/bdt_adm_directed_pkg.sv
 dv/tb/bdt_admission_tb.sv
