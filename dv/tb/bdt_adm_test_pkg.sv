@@ -384,7 +384,7 @@ package bdt_adm_test_pkg;
     // Formal floorplan with domains A = 1, B = 3, C = 2 and F = 0:
     // U = 6 in {F, A}, X = 10 in {A, B}, Y = 7 in {C, B}, Z = 8 in {A, C}.
     task l2_phase(input logic [MaxModules-1:0] mask, input int requested[MaxModules],
-                            input string what, inout int worst);
+                  input string what, inout int worst);
       string line = "";
       run_until_granted(mask, 400, what);
       foreach (requested[m]) begin
@@ -637,7 +637,7 @@ package bdt_adm_test_pkg;
     // ========================================================================
 
     task hint_episode(input logic [MaxModules-1:0] mask, input int length,
-                                input int expected, input string what);
+                      input int expected, input string what);
       int unsigned baseline[MaxModules];
       for (int m = 0; m < MaxModules; m++) baseline[m] = bench.grant_count[m];
       bench.hint_in = mask;
