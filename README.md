@@ -183,7 +183,7 @@ domain.
 
 | Property | Result |
 |---|---|
-| Budgets per cycle and per window, each step charged against the set S1 used | not proved in full: the scan lemmas of the position-order queue are proved unbounded on one queue; the engine step is split per domain with the queues cut at their ports, and the port contract, the order lemma, the grant lemmas of all four domains, the window lemmas of domains 0 to 2 and the budget lemma of domain 0 are proved unbounded; the fit lemma of domain 0 is undecided and the window lemma of domain 3 and the fit and budget lemmas of domains 1 to 3 were not run (formal document, Section 4.2) |
+| Budgets per cycle and per window, each step charged against the set S1 used | proved, unbounded, on `step_o` and at the clock enables, in a chain of lemmas: the scan lemmas of one queue, the port contract that carries them to the queue's registered accepts (`budget_ports`, `budget_ports_scan`), and per domain the window, fit, grant and budget lemmas of the engine step with the queues cut at their ports (`budget_window_0` to `budget_engine_3`), then `budget` on the whole harness; the chain of assumptions was checked by reading, not by a tool (formal document, Section 4.2) |
 | No clock or sub-clock enable rises without a grant of that step | proved, unbounded, on the availability interface with every input free (`edges_avail`, with the grant rules of `requests_grant` and the count range of `count_range`) |
 | Available never high while a sub-clock is off or the clock is settling | proved, unbounded |
 | No request or step lost or granted twice, reversals included | proved, unbounded, in three tasks |
@@ -293,14 +293,14 @@ Each line is a known issue of the design as it stands, with its reason.
   the urgency register and the window history (`latency_bound`, base case
   passed, induction step open at its time-out; `latency_protocol` reached
   frame 9 under abc pdr).
-- The budget property is proved at the engine for part of the domains only.
-  The engine step is split per domain with the queues cut at their ports
-  (formal verification document, Section 4.2). The fit lemma of domain 0
-  (`budget_fit_0`) was open after 18 minutes of induction, and the window
-  lemma of domain 3 and the fit and budget lemmas of domains 1 to 3 have
-  not been run. Moving the scan lemma from the scan's next accept vector to
-  the queue's registered accept output is argued from the queue source and
-  not proved.
+- The budget property is proved at the formal size of 4 domains and 6
+  entries only, and the chain of lemma assumptions was checked by reading
+  the tables of the formal verification document (Section 4.2), not by a
+  tool. The task that carries the scan lemma to the queue's accept port
+  (`budget_ports_scan`) reads the next accept vector inside the scan by
+  name. The engine lemmas that take more than about a minute (window, the
+  room halves of the fit lemma, grant, budget and the port scan task) run
+  in `make formal` only, not in CI.
 - The equivalence of the rebuilt queue with the per-entry trees it
   replaced is undecided (formal verification document, the section on the
   equivalence check). Behaviour is shown instead by the unchanged
