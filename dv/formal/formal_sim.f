@@ -17,5 +17,9 @@ dv/formal/bdt_formal_dut.sv
 dv/formal/bdt_formal_membership.sv
 dv/formal/bdt_formal_cfg_check.sv
 dv/formal/bdt_formal_shadow.sv
+dv/formal/bdt_formal_window.sv
 dv/formal/bdt_formal_checker.sv
+dv/formal/bdt_formal_queue_check.sv
+dv/formal/bdt_formal_engine_check.sv
+dv/formal/bdt_formal_protocol_check.sv
 dv/formal/bdt_formal_sim.sv

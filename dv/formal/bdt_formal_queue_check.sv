@@ -1,0 +1,164 @@
+// ============================================================================
+// bdt_formal_queue_check.sv : queue port contract and urgent scan lemma
+// ============================================================================
+
+`include "bdt_assert.svh"
+
+module bdt_formal_queue_check
+  import bdt_pkg::*;
+#(
+  parameter int unsigned NUM_ENTRIES = FormalEntries
+) (
+  input  logic                                     clk_i,
+  input  logic                                     rst_ni,
+  input  domain_cfg_t                              cfg_i,
+  input  logic        [NUM_ENTRIES-1:0]            candidate_i,
+  input  request_t    [NUM_ENTRIES-1:0]            req_i,
+  input  logic        [NUM_ENTRIES-1:0]            in_flight_i,
+  input  logic        [NUM_ENTRIES-1:0]            shared_i,
+  input  logic        [NUM_ENTRIES-1:0]            urgent_i,
+  input  logic                                     frozen_i,
+  input  logic                                     hold_i,
+  input  sum_t                                     max_suffix_i,
+  input  sum_t                                     min_suffix_i,
+  input  logic        [NUM_ENTRIES-1:0]            granted_i,
+  input  logic        [NUM_ENTRIES-1:0]            bypass_i,
+  input  logic        [NUM_ENTRIES-1:0]            accept_i,
+  input  sum_t        [1:0]                        step_pair_i,
+  input  sum_t                                     step_i,
+  input  logic                                     queue_urgent_i,
+  input  logic                                     requested_i,
+  input  logic                                     accepted_i,
+  input  logic        [NUM_ENTRIES-1:0]            accept_next_i,
+  input  entry_id_t   [NUM_ENTRIES-1:0]            order_copy_i,
+  input  logic        [NUM_ENTRIES-1:0]            shared_copy_i,
+  input  logic        [NUM_ENTRIES-1:0]            candidate_copy_i
+);
+
+  localparam int unsigned StepMax = NUM_ENTRIES * ((1 << WeightWidth) - 1);
+
+  // ==========================================================================
+  // Inputs of the cycle before
+  // ==========================================================================
+
+  logic [NUM_ENTRIES-1:0] requesting;
+  logic [NUM_ENTRIES-1:0] pending;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      requesting[e] = candidate_i[e] && req_i[e].valid;
+      pending[e]    = requesting[e] && !in_flight_i[e];
+    end
+  end
+
+  logic [NUM_ENTRIES-1:0] allowed_q;
+  logic [NUM_ENTRIES-1:0] bypass_q;
+  dir_e [NUM_ENTRIES-1:0] dir_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allowed_q <= '0;
+      bypass_q  <= '0;
+      dir_q     <= {NUM_ENTRIES{DirOff}};
+    end else begin
+      allowed_q <= pending | bypass_i;
+      bypass_q  <= bypass_i;
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        dir_q[e] <= bypass_i[e] ? DirOn : req_i[e].dir;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Port contract (task budget_ports)
+  // ==========================================================================
+
+  sum_t step_plain;
+
+  always_comb begin
+    sum_t weight;
+    step_plain = '0;
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      weight     = sum_t'(cfg_i.entry[e].weight);
+      step_plain = step_plain + (!granted_i[e]      ? '0
+                                : dir_q[e] == DirOn ? weight
+                                :                     -weight);
+    end
+  end
+
+  `BDT_ASSERT(a_port_accept_allowed, (accept_i & ~allowed_q) == '0)
+  `BDT_ASSERT(a_port_bypass_accepted, (bypass_q & ~accept_i) == '0)
+  `BDT_ASSERT(a_port_requested, requested_i == (requesting != '0))
+  `BDT_ASSERT(a_port_accepted, accepted_i == (accept_i != '0))
+  `BDT_ASSERT(a_port_urgent, queue_urgent_i == ((candidate_i & urgent_i) != '0))
+  `BDT_ASSERT(a_port_step_pair, step_pair_i[0] + step_pair_i[1] == step_i)
+  `BDT_ASSERT(a_port_step, step_i == step_plain)
+  `BDT_ASSERT(a_port_step_range, step_i <= sum_t'(StepMax) && step_i >= -sum_t'(StepMax))
+
+  // ==========================================================================
+  // Urgent scan lemma (task latency_urgent)
+  // ==========================================================================
+
+  // The lemma holds under three side conditions, which the checks below
+  // take as their antecedent: every weight fits both budget sets, at most
+  // one entry is urgent, and the bypass is idle while a candidate is urgent.
+  // The last one is a rule of the engine that no task proves, so it is
+  // asserted here as well.
+  logic [NUM_ENTRIES-1:0] urgent_entry;
+  logic                   weights_fit;
+  logic                   one_urgent;
+  logic                   bypass_idle;
+  logic                   side_ok;
+  logic                   scan_enable;
+  logic                   clear;
+
+  assign urgent_entry = candidate_i & urgent_i;
+  assign one_urgent   = (urgent_entry & (urgent_entry - 1'b1)) == '0;
+  assign bypass_idle  = !queue_urgent_i || bypass_i == '0;
+
+  always_comb begin
+    weights_fit = 1'b1;
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      if (over_budget(cfg_i.entry[e].weight, cfg_i.normal)
+          || over_budget(cfg_i.entry[e].weight, cfg_i.fallback)) begin
+        weights_fit = 1'b0;
+      end
+    end
+  end
+
+  assign side_ok     = weights_fit && one_urgent && bypass_idle;
+  assign scan_enable = !frozen_i && !hold_i
+                    && cfg_i.order[NUM_ENTRIES-1:0] == order_copy_i
+                    && shared_i == shared_copy_i
+                    && candidate_i == candidate_copy_i;
+  assign clear       = max_suffix_i == '0 && min_suffix_i == '0 && step_i == '0;
+
+  `BDT_ASSERT(a_urgent_bypass_idle, bypass_idle)
+  `BDT_ASSERT(a_urgent_alone,
+              side_ok && queue_urgent_i |-> (accept_next_i & ~(urgent_entry & pending)) == '0)
+  `BDT_ASSERT(a_urgent_taken,
+              side_ok && queue_urgent_i && scan_enable && clear
+              |-> (accept_next_i & urgent_entry) == (urgent_entry & pending))
+
+  // ==========================================================================
+  // Traffic
+  // ==========================================================================
+
+  // Cycles in which each urgent check had something to judge
+  int unsigned urgent_cycles;
+  int unsigned urgent_taken;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && side_ok && queue_urgent_i) urgent_cycles <= urgent_cycles + 1;
+    if (rst_ni && side_ok && queue_urgent_i && scan_enable && clear
+        && (urgent_entry & pending) != '0) begin
+      urgent_taken <= urgent_taken + 1;
+    end
+  end
+
+  initial begin
+    urgent_cycles = 0;
+    urgent_taken  = 0;
+  end
+
+endmodule
