@@ -32,6 +32,7 @@ module bdt_formal_sim;
   logic        [NumDomains-1:0] fallback;
   sub_count_t                   sub_count;
   logic                         latency_class;
+  logic                         protocol_class;
 
   initial clk = 1'b0;
   always #1 clk = ~clk;
@@ -194,7 +195,8 @@ module bdt_formal_sim;
 
     // The latency class: no freeze, one request per module, never withdrawn.
     // An ON request seen in the cycle of its own bypass grant does not count.
-    if (latency_class) begin
+    // The protocol class is the same with fallback left free.
+    if (latency_class || protocol_class) begin
       for (int unsigned m = 0; m < NumModules; m++) begin
         if (req[m].valid && !(req[m].dir == DirOn && grant[m] && grant_on[m])) requested[m] = 1'b1;
         if (requested[m]) begin
@@ -203,8 +205,8 @@ module bdt_formal_sim;
           hint[m]   = 1'b0;
         end
       end
-      freeze   = '0;
-      fallback = '0;
+      freeze = '0;
+      if (latency_class) fallback = '0;
     end
   endtask
 
@@ -246,30 +248,138 @@ module bdt_formal_sim;
   end
 
   // ==========================================================================
-  // Test
+  // Engine lemmas and request protocol
   // ==========================================================================
+
+  // The lemmas proved on the engine harness with the queue outputs cut free
+  // are checked here on the engine's own signals, domain by domain. The
+  // queue checks are bound into every queue below.
+  logic    [NumModules-1:0][NumDomains-1:0] enabled;
+  weight_t [NumModules-1:0][NumDomains-1:0] weight;
+  logic    [NumModules-1:0]                 shared;
+  logic    [NumDomains-1:0]                 engine_charged;
+
+  bdt_formal_membership u_membership (
+    .domain_cfg_i (domain_cfg),
+    .enabled_o    (enabled),
+    .weight_o     (weight),
+    .shared_o     (shared)
+  );
+
+  always_comb begin
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      engine_charged[d] = 1'b0;
+      for (int unsigned m = 0; m < NumModules; m++) begin
+        engine_charged[d] |= enabled[m][d] && grant[m];
+      end
+    end
+  end
+
+  int unsigned urgent_cycles [NumDomains];
+  int unsigned urgent_taken  [NumDomains];
+  int unsigned busy_windows  [NumDomains];
+  int unsigned deep_extrema  [NumDomains];
+  int unsigned fit_cycles    [NumDomains];
+
+  for (genvar d = 0; d < NumDomains; d++) begin : g_domain
+    bdt_formal_engine_check u_engine_check (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .cfg_i             (domain_cfg[d]),
+      .fallback_i        (fallback[d]),
+      .engine_fallback_i (u_dut.u_admission.fallback_q[d]),
+      .charged_i         (engine_charged[d]),
+      .engine_step_i     (step_report[d]),
+      .queue_step_i      (u_dut.u_admission.step[d]),
+      .accept_i          (u_dut.u_admission.accept[d]),
+      .candidate_i       (u_dut.u_admission.candidate[d]),
+      .shared_i          (u_dut.u_admission.entry_shared[d]),
+      .granted_i         (u_dut.u_admission.entry_granted[d]),
+      .in_flight_i       (u_dut.u_admission.entry_in_flight[d]),
+      .bypass_i          (u_dut.u_admission.bypass[d]),
+      .req_i             (u_dut.u_admission.entry_req[d]),
+      .urgent_i          (u_dut.u_admission.entry_urgent[d]),
+      .frozen_i          (u_dut.u_admission.frozen_q[d]),
+      .max_suffix_i      (u_dut.u_admission.max_suffix[d]),
+      .min_suffix_i      (u_dut.u_admission.min_suffix[d]),
+      .engine_max_i      (u_dut.u_admission.gen_domain[d].u_window.max_q),
+      .engine_min_i      (u_dut.u_admission.gen_domain[d].u_window.min_q),
+      .fit_i             (u_dut.u_admission.u_bypass.fit_in_force_q[d]),
+      .order_copy_i      (u_dut.u_admission.gen_domain[d].u_queue.order_q)
+    );
+
+    assign urgent_cycles[d] = u_dut.u_admission.gen_domain[d].u_queue.u_queue_check.urgent_cycles;
+    assign urgent_taken[d]  = u_dut.u_admission.gen_domain[d].u_queue.u_queue_check.urgent_taken;
+    assign busy_windows[d]  = u_engine_check.busy_windows;
+    assign deep_extrema[d]  = u_engine_check.deep_extrema;
+    assign fit_cycles[d]    = u_engine_check.fit_cycles;
+  end
+
+  bdt_formal_protocol_check #(
+    .NUM_MODULES (NumModules),
+    .PROGRESSIVE (NumModules'(1) << FormalProgModule),
+    .STEPS       (FormalProgCount)
+  ) u_protocol_check (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .class_i      (latency_class || protocol_class),
+    .req_i        (req),
+    .grant_i      (grant),
+    .grant_on_i   (grant_on),
+    .in_flight_i  (in_flight),
+    .module_off_i (module_off)
+  );
+
+  task automatic report_lemma_traffic();
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      $display("formal_sim: domain %0d: %0d urgent cycles, %0d with the urgent entry due",
+               d, urgent_cycles[d], urgent_taken[d]);
+      $display("formal_sim: domain %0d: %0d busy windows, %0d oldest extrema set, %0d fit cycles",
+               d, busy_windows[d], deep_extrema[d], fit_cycles[d]);
+    end
+  endtask
+
+  function automatic logic lemma_traffic_missing();
+    int unsigned due;
+    int unsigned extrema;
+    int unsigned fits;
+    due     = 0;
+    extrema = 0;
+    fits    = 0;
+    for (int unsigned d = 0; d < NumDomains; d++) begin
+      due     += urgent_taken[d];
+      extrema += deep_extrema[d];
+      fits    += fit_cycles[d];
+    end
+    return due == 0 || extrema == 0 || fits == 0;
+  endfunction
 
   // ==========================================================================
   // Tests
   // ==========================================================================
 
-  task automatic run_props();
+  // Random episodes. In props, odd episodes are in the latency class. In
+  // protocol, every episode is in the protocol class, with fallback free
+  // and no latency bound.
+  task automatic run_props(input bit protocol);
+    string class_name;
     for (int unsigned episode = 0; episode < Episodes; episode++) begin
       @(negedge clk);
-      rst_n         = 1'b0;
-      latency_class = episode % 2 == 1;
-      requested     = '0;
+      rst_n          = 1'b0;
+      latency_class  = !protocol && episode % 2 == 1;
+      protocol_class = protocol;
+      requested      = '0;
       draw_config();
-      demand_rate   = pick(1, 8);
-      idle_rate     = pick(0, 8);
-      hint_rate     = pick(0, 3);
-      freeze_rate   = latency_class ? 0 : pick(0, 2);
-      fallback_rate = latency_class ? 0 : pick(0, 8);
-      demand        = '0;
-      idle          = '0;
-      hint          = '0;
-      freeze        = '0;
-      fallback      = '0;
+      demand_rate    = pick(1, 8);
+      idle_rate      = pick(0, 8);
+      hint_rate      = pick(0, 3);
+      freeze_rate    = (latency_class || protocol_class) ? 0 : pick(0, 2);
+      fallback_rate  = latency_class ? 0 : pick(0, 8);
+      demand         = '0;
+      idle           = '0;
+      hint           = '0;
+      freeze         = '0;
+      fallback       = '0;
       #0;
       if (!cfg_valid) begin
         $display("TEST FAILED: drawn configuration breaks the commit rules");
@@ -281,17 +391,20 @@ module bdt_formal_sim;
         drive_cycle();
         @(negedge clk);
       end
-      if (latency_class) class_requests += $countones(requested);
+      if (latency_class || protocol_class) class_requests += $countones(requested);
     end
 
-    $display("formal_sim: %0d ON grants, %0d OFF grants, %0d requests in the latency class",
-             on_grants, off_grants, class_requests);
+    class_name = protocol ? "protocol" : "latency";
+    $display("formal_sim: %0d ON grants, %0d OFF grants, %0d requests in the %s class",
+             on_grants, off_grants, class_requests, class_name);
     $display("formal_sim: %0d progressive walks to ON, %0d grant cycles with a domain on fallback",
              walks, fallback_grants);
     $display("formal_sim: %0d walks at a count below %0d, %0d count changes taken idle on",
              short_walks, FormalProgCount, count_loads_on);
+    report_lemma_traffic();
     if (on_grants == 0 || off_grants == 0 || class_requests == 0 || walks == 0
-        || fallback_grants == 0 || short_walks == 0 || count_loads_on == 0) begin
+        || fallback_grants == 0 || short_walks == 0 || count_loads_on == 0
+        || lemma_traffic_missing()) begin
       $display("TEST FAILED: no traffic through the checker");
       $fatal(1);
     end
@@ -511,6 +624,7 @@ module bdt_formal_sim;
     fallback        = '0;
     sub_count       = sub_count_t'(FormalProgCount);
     latency_class   = 1'b0;
+    protocol_class  = 1'b0;
     domain_cfg      = '0;
     module_cfg      = '0;
     aging_threshold = '0;
@@ -518,7 +632,8 @@ module bdt_formal_sim;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
     case (test_name)
-      "props":           run_props();
+      "props":           run_props(1'b0);
+      "protocol":        run_props(1'b1);
       "shared_case":     run_shared_case();
       "fallback_bypass": run_fallback_bypass();
       "starved_pair":    run_starved_pair();
@@ -558,4 +673,37 @@ bind bdt_formal_sim bdt_formal_checker u_checker (
   .sub_clk_en_i    (sub_clk_en),
   .sub_count_i     (sub_count),
   .step_i          (step_report)
+);
+
+// ============================================================================
+// Port contract and urgent lemma of every queue
+// ============================================================================
+
+bind bdt_adm_queue bdt_formal_queue_check #(
+  .NUM_ENTRIES (NUM_ENTRIES)
+) u_queue_check (
+  .clk_i            (clk_i),
+  .rst_ni           (rst_ni),
+  .cfg_i            (cfg_i),
+  .candidate_i      (candidate_i),
+  .req_i            (req_i),
+  .in_flight_i      (in_flight_i),
+  .shared_i         (shared_i),
+  .urgent_i         (urgent_i),
+  .frozen_i         (frozen_i),
+  .hold_i           (hold_i),
+  .max_suffix_i     (max_suffix_i),
+  .min_suffix_i     (min_suffix_i),
+  .granted_i        (granted_i),
+  .bypass_i         (bypass_i),
+  .accept_i         (accept_o),
+  .step_pair_i      (step_pair_o),
+  .step_i           (step_o),
+  .queue_urgent_i   (urgent_o),
+  .requested_i      (requested_o),
+  .accepted_i       (accepted_o),
+  .accept_next_i    (accept_d),
+  .order_copy_i     (order_q),
+  .shared_copy_i    (shared_q),
+  .candidate_copy_i (candidate_q)
 );
