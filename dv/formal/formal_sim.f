@@ -20,6 +20,7 @@ dv/formal/bdt_formal_shadow.sv
 dv/formal/bdt_formal_window.sv
 dv/formal/bdt_formal_checker.sv
 dv/formal/bdt_formal_queue_check.sv
+dv/formal/bdt_formal_scan_check.sv
 dv/formal/bdt_formal_engine_check.sv
 dv/formal/bdt_formal_protocol_check.sv
 dv/formal/bdt_formal_sim.sv
