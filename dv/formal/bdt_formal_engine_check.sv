@@ -92,16 +92,31 @@ module bdt_formal_engine_check
 
   dir_e [NUM_ENTRIES-1:0] dir_q;
   logic [NUM_ENTRIES-1:0] shared_q;
+  logic [NUM_ENTRIES-1:0] bypass_q;
+  logic                   engine_fallback_q;
+  sum_t                   step_q;
+  sum_t                   max_suffix_q;
+  sum_t                   min_suffix_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      dir_q    <= {NUM_ENTRIES{DirOff}};
-      shared_q <= '0;
+      dir_q             <= {NUM_ENTRIES{DirOff}};
+      shared_q          <= '0;
+      bypass_q          <= '0;
+      engine_fallback_q <= 1'b0;
+      step_q            <= '0;
+      max_suffix_q      <= '0;
+      min_suffix_q      <= '0;
     end else begin
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
         dir_q[e] <= bypass_i[e] ? DirOn : req_i[e].dir;
       end
-      shared_q <= shared_i;
+      shared_q          <= shared_i;
+      bypass_q          <= bypass_i;
+      engine_fallback_q <= engine_fallback_i;
+      step_q            <= queue_step_i;
+      max_suffix_q      <= max_suffix_i;
+      min_suffix_q      <= min_suffix_i;
     end
   end
 
@@ -181,6 +196,35 @@ module bdt_formal_engine_check
   assign loose_down = (cfg_i.normal.window_down > cfg_i.fallback.window_down)
                     ? sum_t'(cfg_i.normal.window_down)
                     : sum_t'(cfg_i.fallback.window_down);
+
+  // ==========================================================================
+  // Scan lemma at the queue ports
+  // ==========================================================================
+
+  // The item of the port contract that the budget group assumes: what the
+  // queue accepted in the cycle before fits the rooms of that cycle, unless
+  // it bypassed or the ranges fail. The scan tasks prove it on the next
+  // accept vector inside the queue, and its form at the ports is not proved.
+  budget_set_t budget_q;
+  sum_t        upper_suffix_q;
+  sum_t        lower_suffix_q;
+  logic        range_q;
+  logic        scan_fits;
+
+  always_comb begin
+    budget_q       = engine_fallback_q ? cfg_i.fallback : cfg_i.normal;
+    upper_suffix_q = (step_q + max_suffix_q > sum_t'(0)) ? step_q + max_suffix_q : '0;
+    lower_suffix_q = (step_q + min_suffix_q < sum_t'(0)) ? step_q + min_suffix_q : '0;
+    range_q        = max_suffix_q >= sum_t'(0) && max_suffix_q <= sum_t'(1023)
+                  && min_suffix_q <= sum_t'(0) && min_suffix_q >= -sum_t'(1023)
+                  && step_q <= sum_t'(255) && step_q >= -sum_t'(255);
+    scan_fits      = upper_accepted <= sum_t'(budget_q.up)
+                  && lower_accepted >= -sum_t'(budget_q.down)
+                  && upper_accepted + upper_suffix_q <= sum_t'(budget_q.window_up)
+                  && lower_accepted + lower_suffix_q >= -sum_t'(budget_q.window_down);
+  end
+
+  `BDT_ASSERT(a_contract_scan, accept_i == '0 || bypass_q != '0 || !range_q || scan_fits)
 
   // ==========================================================================
   // Window group (tasks budget_window_0 to _3)

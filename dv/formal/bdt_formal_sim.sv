@@ -280,6 +280,7 @@ module bdt_formal_sim;
   int unsigned busy_windows  [NumDomains];
   int unsigned deep_extrema  [NumDomains];
   int unsigned fit_cycles    [NumDomains];
+  int unsigned stopped_scans [NumDomains];
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_domain
     bdt_formal_engine_check u_engine_check (
@@ -313,6 +314,7 @@ module bdt_formal_sim;
     assign busy_windows[d]  = u_engine_check.busy_windows;
     assign deep_extrema[d]  = u_engine_check.deep_extrema;
     assign fit_cycles[d]    = u_engine_check.fit_cycles;
+    assign stopped_scans[d] = u_dut.u_admission.gen_domain[d].u_queue.u_scan_check.stopped_scans;
   end
 
   bdt_formal_protocol_check #(
@@ -332,8 +334,8 @@ module bdt_formal_sim;
 
   task automatic report_lemma_traffic();
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      $display("formal_sim: domain %0d: %0d urgent cycles, %0d with the urgent entry due",
-               d, urgent_cycles[d], urgent_taken[d]);
+      $display("formal_sim: domain %0d: %0d urgent cycles, %0d with the urgent entry due, %0d scans stopped after an accept",
+               d, urgent_cycles[d], urgent_taken[d], stopped_scans[d]);
       $display("formal_sim: domain %0d: %0d busy windows, %0d oldest extrema set, %0d fit cycles",
                d, busy_windows[d], deep_extrema[d], fit_cycles[d]);
     end
@@ -343,15 +345,18 @@ module bdt_formal_sim;
     int unsigned due;
     int unsigned extrema;
     int unsigned fits;
+    int unsigned stops;
     due     = 0;
     extrema = 0;
     fits    = 0;
+    stops   = 0;
     for (int unsigned d = 0; d < NumDomains; d++) begin
       due     += urgent_taken[d];
       extrema += deep_extrema[d];
       fits    += fit_cycles[d];
+      stops   += stopped_scans[d];
     end
-    return due == 0 || extrema == 0 || fits == 0;
+    return due == 0 || extrema == 0 || fits == 0 || stops == 0;
   endfunction
 
   // ==========================================================================
@@ -706,4 +711,56 @@ bind bdt_adm_queue bdt_formal_queue_check #(
   .order_copy_i     (order_q),
   .shared_copy_i    (shared_q),
   .candidate_copy_i (candidate_q)
+);
+
+// ============================================================================
+// Scan lemmas of every queue
+// ============================================================================
+
+bind bdt_adm_queue bdt_formal_scan_check #(
+  .NUM_ENTRIES (NUM_ENTRIES)
+) u_scan_check (
+  .clk_i                 (clk_i),
+  .rst_ni                (rst_ni),
+  .cfg_i                 (cfg_i),
+  .req_i                 (req_i),
+  .max_suffix_i          (max_suffix_i),
+  .min_suffix_i          (min_suffix_i),
+  .granted_i             (granted_i),
+  .bypass_i              (bypass_i),
+  .order_q_i             (order_q),
+  .head_q_i              (head_q),
+  .head_d_i              (head_d),
+  .slot_entry_q_i        (slot_entry_q),
+  .slot_entry_d_i        (slot_entry_d),
+  .shared_q_i            (shared_q),
+  .accept_d_i            (accept_d),
+  .accept_dir_d_i        (accept_dir_d),
+  .accept_dir_q_i        (accept_dir_q),
+  .pending_i             (u_scan.pending),
+  .urgent_entry_i        (u_scan.urgent_entry),
+  .accept_scan_i         (u_scan.accept_scan),
+  .urgent_i              (u_scan.urgent),
+  .scan_enable_i         (u_scan.scan_enable),
+  .urgent_pass_i         (u_scan.urgent_pass),
+  .budget_i              (u_scan.budget),
+  .slot_select_i         (u_scan.slot_select),
+  .slot_over_i           (u_scan.slot_over),
+  .slot_pending_i        (u_scan.slot_pending),
+  .certain_slot_value_i  (u_scan.certain_slot_value),
+  .shared_slot_up_i      (u_scan.shared_slot_up),
+  .shared_slot_down_i    (u_scan.shared_slot_down),
+  .certain_sum_i         (u_scan.certain_sum),
+  .shared_up_sum_i       (u_scan.shared_up_sum),
+  .shared_down_sum_i     (u_scan.shared_down_sum),
+  .certain_total_i       (u_scan.certain_total),
+  .step_pair_i           (u_scan.step_pair),
+  .upper_cycle_i         (u_scan.upper_cycle),
+  .lower_margin_i        (u_scan.lower_margin),
+  .upper_window_room_i   (u_scan.upper_window_room),
+  .lower_window_room_i   (u_scan.lower_window_room),
+  .upper_cycle_shared_i  (u_scan.upper_cycle_shared),
+  .upper_window_shared_i (u_scan.upper_window_shared),
+  .lower_cycle_shared_i  (u_scan.lower_cycle_shared),
+  .lower_window_shared_i (u_scan.lower_window_shared)
 );
