@@ -23,4 +23,5 @@ dv/formal/bdt_formal_queue_check.sv
 dv/formal/bdt_formal_scan_check.sv
 dv/formal/bdt_formal_engine_check.sv
 dv/formal/bdt_formal_protocol_check.sv
+dv/formal/bdt_formal_gate_check.sv
 dv/formal/bdt_formal_sim.sv
