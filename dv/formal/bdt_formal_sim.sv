@@ -2,6 +2,8 @@
 // bdt_formal_sim.sv : random bench for the formal property checker
 // ============================================================================
 
+`include "bdt_assert.svh"
+
 module bdt_formal_sim;
   import bdt_pkg::*;
   import bdt_formal_pkg::*;
@@ -358,6 +360,53 @@ module bdt_formal_sim;
     end
     return due == 0 || extrema == 0 || fits == 0 || stops == 0;
   endfunction
+
+  // ==========================================================================
+  // Gating states, availability model and charged domains
+  // ==========================================================================
+
+  for (genvar m = 0; m < NumModules; m++) begin : g_module
+    localparam bit Progressive = m == FormalProgModule;
+
+    logic settled_clock;
+
+    assign settled_clock = Progressive ? sub_clk_en[0][FormalProgCount-1] : clk_en[m];
+
+    bdt_formal_gate_check #(
+      .PROGRESSIVE (Progressive)
+    ) u_gate_check (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .module_cfg_i    (module_cfg[m]),
+      .state_i         (u_dut.u_avail.g_module[m].u_gate.state_q),
+      .settle_left_i   (u_dut.u_avail.g_module[m].u_gate.settle_q),
+      .latch_i         (u_dut.u_avail.g_module[m].u_gate.latch_q),
+      .full_i          (u_dut.u_avail.g_module[m].full),
+      .clk_en_i        (clk_en[m]),
+      .available_i     (available[m]),
+      .settled_clock_i (settled_clock),
+      .sub_clk_en_i    (sub_clk_en[0]),
+      .req_i           (req[m])
+    );
+  end
+
+  // The model count and position of the checker against the interface's
+  // own effective count (task edges_avail), and the domains charged at the
+  // clock enables against those charged by S2 one cycle before (task budget)
+  logic [NumDomains-1:0] engine_charged_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) engine_charged_q <= '0;
+    else        engine_charged_q <= engine_charged;
+  end
+
+  `BDT_ASSERT(a_model_count_range,
+              u_checker.count_q >= sub_count_t'(1)
+              && u_checker.count_q <= sub_count_t'(FormalProgCount), clk, rst_n)
+  `BDT_ASSERT(a_model_position, u_checker.position_q <= 4'(u_checker.count_q), clk, rst_n)
+  `BDT_ASSERT(a_model_effective, u_dut.u_avail.effective_o[0].count == u_checker.count_q, clk,
+              rst_n)
+  `BDT_ASSERT(a_budget_charged, u_checker.charged == engine_charged_q, clk, rst_n)
 
   // ==========================================================================
   // Tests
