@@ -32,7 +32,8 @@ module bdt_formal_queue_check
   input  logic        [NUM_ENTRIES-1:0]            accept_next_i,
   input  entry_id_t   [NUM_ENTRIES-1:0]            order_copy_i,
   input  logic        [NUM_ENTRIES-1:0]            shared_copy_i,
-  input  logic        [NUM_ENTRIES-1:0]            candidate_copy_i
+  input  logic        [NUM_ENTRIES-1:0]            candidate_copy_i,
+  input  dir_e        [NUM_ENTRIES-1:0]            accept_dir_copy_i
 );
 
   localparam int unsigned StepMax = NUM_ENTRIES * ((1 << WeightWidth) - 1);
@@ -94,6 +95,10 @@ module bdt_formal_queue_check
   `BDT_ASSERT(a_port_step_pair, step_pair_i[0] + step_pair_i[1] == step_i)
   `BDT_ASSERT(a_port_step, step_i == step_plain)
   `BDT_ASSERT(a_port_step_range, step_i <= sum_t'(StepMax) && step_i >= -sum_t'(StepMax))
+
+  // The queue's own registered directions are those kept above, which the
+  // scan lemma at the ports reads (task budget_ports_scan, in progress)
+  `BDT_ASSERT(a_port_accept_dir, accept_dir_copy_i == dir_q)
 
   // ==========================================================================
   // Urgent scan lemma (task latency_urgent)
