@@ -408,6 +408,15 @@ module bdt_formal_sim;
               rst_n)
   `BDT_ASSERT(a_budget_charged, u_checker.charged == engine_charged_q, clk, rst_n)
 
+  // A progressive step is requested ON only below the count and OFF only
+  // above position 0 (task requests_kept)
+  `BDT_ASSERT(a_request_within_walk,
+              !(req[FormalProgModule].valid && req[FormalProgModule].dir == DirOn)
+              || u_checker.position_q < 4'(u_checker.count_q), clk, rst_n)
+  `BDT_ASSERT(a_request_above_zero,
+              !(req[FormalProgModule].valid && req[FormalProgModule].dir == DirOff)
+              || u_checker.position_q != '0, clk, rst_n)
+
   // ==========================================================================
   // Tests
   // ==========================================================================
