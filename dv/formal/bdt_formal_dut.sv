@@ -23,11 +23,9 @@ module bdt_formal_dut
   input  logic         [NUM_MODULES-1:0]                       hint_i,
   input  logic         [NUM_DOMAINS-1:0]                       freeze_i,
   input  logic         [NUM_DOMAINS-1:0]                       fallback_i,
-  // Sub-entry count of each row, for the programmable count. The
-  // availability interface does not take it yet, so it is left open.
-  /* verilator lint_off UNUSEDSIGNAL */
+  // Active sub-entry count of each row, loaded by the availability
+  // interface into the effective pair at rest or idle on
   input  sub_count_t   [NUM_PROGRESSIVE-1:0]                   sub_count_i,
-  /* verilator lint_on UNUSEDSIGNAL */
   output request_t     [NUM_MODULES-1:0]                       req_o,
   output logic         [NUM_MODULES-1:0]                       grant_o,
   output logic         [NUM_MODULES-1:0]                       grant_on_o,
