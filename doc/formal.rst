@@ -182,8 +182,8 @@ classes of runs.
      - Module 7, 3 sub-entries
      - None
    * - Sub-entry count input
-     - Unused, the count is the build-time 3
-     - Unused
+     - The wired count 3 in every cycle
+     - 0, with no used row
 
 The commit rules are assumed as follows. Every entry that holds a module has
 a weight at most every normal and every fallback budget of its domain, every
@@ -192,12 +192,18 @@ order are a permutation of 0 to 5. Positions 6 to 11 of the order, entries 6
 to 11 and the weights of empty slots are left free, because the engine must
 not read them.
 
-The harness is ready for a programmable sub-entry count. With parameter
-``FREE_SUB_COUNT`` set, the count becomes a free input from 2 to 8 in every
-cycle, and the harness takes a new count only while its position of the
-progressive module is 0. ``bdt_formal_dut`` carries the count to a port of
-its own (``sub_count_i``), which is left open until the availability
-interface has the input. No task sets ``FREE_SUB_COUNT`` yet.
+``bdt_formal_dut`` passes the count of each row (``sub_count_i``) to the
+availability interface, which loads it into the effective pair of the
+progressive module at rest or idle on (Section 10.1 of the interface
+specification). The full harness drives the wired count of 3 in every
+cycle, so the effective count stays 3. With parameter ``FREE_SUB_COUNT``
+set, the count becomes a free input from 2 to 8 in every cycle, and the
+harness model takes a new count only while its position of the progressive
+module is 0. Counts above the wired 3 are outside what a commit accepts
+(Section 11.4 of the interface specification), and the model does not
+follow the load rule of Section 10.1. No task sets ``FREE_SUB_COUNT``. The
+programmable count is proved on the availability interface alone, with a
+free count from 1 to 3 (Section 4.1).
 
 In the latency runs a module requests at most once and never withdraws its
 request, which is the class of Section 7.12 of the interface specification.
