@@ -1781,16 +1781,58 @@ B2 is therefore decided for every order, level and threshold, on the
 reductions above, with no depth bound. The formal task ``b2_free`` itself
 stays undecided.
 
-8. Random simulation of the checker
-===================================
+8. Simulation of the properties
+===============================
 
-The checker ``bdt_formal_checker`` holds P1 to P6 as concurrent assertions
-on the same wiring and the same auxiliary models (membership, commit rules
-and request shadow), with the progressive row of the formal harnesses and
-the charged budget sets of P1. The bench ``bdt_formal_sim`` binds it and
-runs the tests below under ``make test``.
+Bench ``formal_sim`` (``bdt_formal_sim.sv``) drives ``bdt_formal_dut`` at
+the formal size with the progressive row of the formal harnesses and checks
+the proved properties as concurrent assertions in every cycle outside
+reset. Where a harness cuts a signal free or drives a unit from free
+inputs, the bench checks the same statement on the signal of the full
+wiring, on every queue, every domain and every module. The window unit,
+membership, commit rules and request shadow of the harnesses
+(``bdt_formal_window``, ``bdt_formal_membership``, ``bdt_formal_cfg_check``
+and ``bdt_formal_shadow``) are instantiated as they are. Every other
+harness top holds its own copy of the unit it checks, so its properties are
+restated in the checkers below, and a change to a harness property must be
+made in its checker as well. The checkers read the internal names that the
+engine, queue, urgent and gate harnesses read.
 
-.. list-table:: Simulation tests of the checker
+The table lists the checkers.
+
+.. list-table:: Checkers of the simulation bench
+   :header-rows: 1
+
+   * - File
+     - Placed
+     - Checks
+   * - ``bdt_formal_checker.sv``
+     - Bound into the bench
+     - P1 to P6 at the ports of ``bdt_formal_dut``
+   * - ``bdt_formal_queue_check.sv``
+     - Bound into every ``bdt_adm_queue``
+     - Port contract and urgent scan lemma
+   * - ``bdt_formal_scan_check.sv``
+     - Bound into every ``bdt_adm_queue``
+     - Scan lemmas, on the scan signals of the queue
+   * - ``bdt_formal_engine_check.sv``
+     - One per domain, each with a ``bdt_formal_window`` of its own
+     - Lemma groups of the engine step, the order group and the scan
+       lemma at the queue ports
+   * - ``bdt_formal_gate_check.sv``
+     - One per module
+     - Gating state invariants
+   * - ``bdt_formal_protocol_check.sv``
+     - Once
+     - Request protocol of the latency class
+   * - ``bdt_formal_sim.sv``
+     - Bench
+     - Model count of the availability interface, charged domains and
+       progressive requests within the walk
+
+The bench runs the tests below under ``make test``.
+
+.. list-table:: Simulation tests of the properties
    :header-rows: 1
 
    * - Test
@@ -1804,6 +1846,11 @@ runs the tests below under ``make test``.
        committed in one cycle in 64 on average. Odd episodes are in the
        latency class, with an aging threshold from 0 to 39 and no freeze or
        fallback.
+   * - ``protocol``
+     - As ``props``, with every episode in the class of task
+       ``latency_protocol``: one request per module, never withdrawn, no
+       freeze, and fallback drawn as outside the latency class. P5 is not
+       asserted.
    * - ``shared_case``
      - The alternate-acceptance case of the design review (V1): module 6
        shared by domains 0 and 1 at weight 2 against a window budget of 3,
@@ -1816,14 +1863,160 @@ runs the tests below under ``make test``.
      - The two-request case of Section 6 at an aging threshold of 39, with
        the certain modules of domain 1 demanding in cycle 23
 
-Seven of the eight tests of the bench pass (``python3 dv/run_tests.py
---bench formal_sim``, seeds 1 to 5 of ``props``, ``shared_case`` and
-``fallback_bypass``), and ``starved_pair`` fails as the known failure of
-Section 6, on the design with the shared scan module of the admission
-queue. The table gives the traffic that each seed of ``props`` passes
-through the checker. ``props`` fails when any column is 0. The
-latency-class episodes of ``props`` never met the two-request case, so
-random traffic at these rates is a weak check of P5.
+The table gives, for each task, where its assertions are checked. Tasks
+that are undecided or not run in formal are checked all the same, and are
+marked.
+
+.. list-table:: Proved properties in simulation
+   :header-rows: 1
+
+   * - Task
+     - Property
+     - Assertions of ``formal_sim``
+   * - ``budget``
+     - P1 at the clock enables, domains charged at the clock enables as S2
+       charged them
+     - ``a_step_up``, ``a_step_down``, ``a_windows``, ``a_budget_charged``.
+       The history invariants follow from ``a_step_report`` and are not
+       asserted apart
+   * - ``step``
+     - P6
+     - ``a_step_report``
+   * - ``edges_avail``, ``edges_free``
+     - P2, and the count and position of the model
+     - ``a_rise_on_grant``, ``a_fall_on_grant``, ``a_on_grant_rises``,
+       ``a_off_grant_falls``, ``a_sub_rise_step``, ``a_sub_fall_step``,
+       ``a_sub_clk_position``, ``a_sub_clk_rows``, ``a_clock_first_sub``,
+       ``a_step_within_walk``, ``a_idle_on_full``, ``a_model_count_range``,
+       ``a_model_position``, ``a_model_effective``
+   * - ``available``
+     - P3 and the gating state invariants
+     - ``a_available_clock``, ``a_available_settle``, and the twelve
+       ``a_gate_*`` of every module. The invariant that the sequencer count
+       is 3 is replaced by ``a_model_effective``, because the bench
+       programs the count
+   * - ``requests_grant``, ``requests_open``, ``requests_kept``
+     - P4
+     - ``a_grant_in_flight``, ``a_in_flight_grant``, ``a_in_flight_once``,
+       ``a_grant_follows_request``, ``a_grant_matches``, ``a_on_kept``,
+       ``a_off_kept``, ``a_request_within_walk``, ``a_request_above_zero``
+   * - ``latency``, ``latency_case``
+     - P5 (``latency`` undecided)
+     - ``a_latency``, ``a_not_dropped``, in the latency class
+   * - ``latency_protocol``
+     - Request protocol (undecided)
+     - ``a_protocol_kept``, ``a_protocol_cleared``, ``a_protocol_quota``,
+       ``a_protocol_direction``, ``a_protocol_off_state``, in the latency
+       and protocol classes
+   * - ``latency_urgent``
+     - Urgent scan lemma
+     - ``a_urgent_alone``, ``a_urgent_taken``, and the side condition that
+       the bypass is idle while a candidate is urgent
+       (``a_urgent_bypass_idle``), which no task proves
+   * - ``budget_ports``
+     - Port contract less the scan lemma
+     - ``a_port_accept_allowed``, ``a_port_bypass_accepted``,
+       ``a_port_requested``, ``a_port_accepted``, ``a_port_urgent``,
+       ``a_port_step_pair``, ``a_port_step``, ``a_port_step_range``
+   * - None (Section 4.2)
+     - Scan lemma at the queue ports, argued from the queue source
+     - ``a_contract_scan``, and ``a_port_accept_dir`` for the accepted
+       directions it reads
+   * - ``budget_prefix``, ``budget_trees``, ``budget_gather``,
+       ``budget_sums``, ``budget_rooms``
+     - Prefix networks, trees, gather, slot sums, rooms
+     - ``a_scan_prefix``, ``a_scan_trees``, ``a_scan_gather``,
+       ``a_scan_sums``, ``a_scan_rooms``
+   * - ``budget_check_0`` to ``budget_check_11``, ``budget_check_urgent``
+     - Slot checks and the urgent check
+     - ``a_scan_checks`` (every slot), ``a_scan_urgent_check``
+   * - ``budget_first``, ``budget_head``, ``budget_rotation``
+     - First failure, head rule, rotated order copy
+     - ``a_scan_first``, ``a_scan_head_rule``, ``a_scan_heads_next``,
+       ``a_scan_rotated_next``, ``a_scan_heads``, ``a_scan_rotated``
+   * - ``budget_masked_0`` to ``budget_masked_11``
+     - Masked sums
+     - ``a_scan_masked`` (every slot)
+   * - ``budget_scan_certain``, ``_shared``, ``_none``, ``_urgent``
+     - Scan lemma on the next accept vector
+     - ``a_scan_fits`` (all four cases)
+   * - ``budget_order``
+     - At most one urgent entry, order copies are permutations
+     - ``a_order_one_urgent``, ``a_order_permutation``, ``a_scan_order``
+   * - ``budget_window_0`` to ``_3`` (domain 3 not run)
+     - Window group
+     - ``a_window_sums``, ``a_window_sum_range``, ``a_window_match``,
+       ``a_window_extrema_range``, ``a_window_max_cover``,
+       ``a_window_min_cover``, ``a_window_max_attained``,
+       ``a_window_min_attained``, ``a_window_fallback``
+   * - ``budget_grant_0`` to ``_3``
+     - Grant group
+     - ``a_grant_charged``, ``a_grant_bound``
+   * - ``budget_fit_0`` to ``_3`` (undecided or not run)
+     - Fit group
+     - ``a_fit_bound``
+   * - ``budget_engine_0`` to ``_3`` (domains 1 to 3 not run)
+     - P1 on ``step_o`` and the ranges of the budget group
+     - ``a_engine_step``, ``a_engine_window``, ``a_engine_past_loose``,
+       ``a_engine_suffix_range``
+   * - ``b2_first``, ``b2_last``, ``b2_aging``
+     - P5 of review case B2
+     - Bench ``formal_b2`` (Section 7), not ``formal_sim``
+   * - ``count_range``
+     - Range of the active sub-entry count
+     - Not run: the register unit is not part of ``bdt_formal_dut``, and the
+       bench drives counts from 1 to 3 itself
+   * - ``latency_bound``, ``latency_zero``
+     - P5 over the restated class, with its invariants (undecided)
+     - Not run: the invariants read the request model of
+       ``bdt_formal_latency``
+
+The engine, queue and scan checkers take the side conditions of each lemma
+that a task assumes but no task proves on the engine (the ranges of the
+extrema and the step, at most one urgent entry) as the antecedent of the
+lemma. Every side condition that a task proves is asserted in its own
+right.
+
+Every test passes except ``starved_pair``, which fails as the known
+failure of Section 6 on ``a_latency`` for module 8. Run with every
+assertion reported rather than stopped at the first, ``starved_pair``
+fails on ``a_latency`` alone, so the other checks hold on its trace too. The results below are from ``python3 dv/run_tests.py --bench
+formal_sim --coverage --jobs 2 --build-jobs 1``, the command of ``make test
+COVERAGE=1`` narrowed to the bench, on a shared machine. The build took 58
+seconds.
+
+.. list-table:: Results of the simulation tests
+   :header-rows: 1
+
+   * - Test
+     - Seeds
+     - Seconds per seed
+     - Result
+   * - ``props``
+     - 1 to 5
+     - 15 to 18
+     - PASS
+   * - ``protocol``
+     - 1 to 3
+     - 15 to 17
+     - PASS
+   * - ``shared_case``
+     - 1
+     - Below 1
+     - PASS
+   * - ``fallback_bypass``
+     - 1
+     - Below 1
+     - PASS
+   * - ``starved_pair``
+     - 1
+     - Below 1
+     - FAIL, known
+
+The table gives the traffic that each seed of ``props`` passes through the
+checkers. ``props`` and ``protocol`` fail when any column of either table
+is 0. The latency-class episodes of ``props`` never met the two-request
+case, so random traffic at these rates is a weak check of P5.
 
 .. list-table:: Traffic of the props test
    :header-rows: 1
@@ -1837,57 +2030,137 @@ random traffic at these rates is a weak check of P5.
      - Walks to ON at a count below 3
      - Count changes loaded while idle on
    * - 1
-     - 4,014
-     - 3,617
+     - 3,513
+     - 3,180
      - 330
-     - 635
-     - 3,641
-     - 458
-     - 208
-   * - 2
-     - 3,230
-     - 2,877
-     - 330
-     - 723
-     - 2,378
-     - 531
+     - 640
+     - 2,968
+     - 433
      - 226
+   * - 2
+     - 3,983
+     - 3,624
+     - 330
+     - 685
+     - 3,666
+     - 509
+     - 214
    * - 3
-     - 3,304
-     - 2,926
+     - 3,248
+     - 2,916
      - 328
-     - 576
-     - 2,897
-     - 388
-     - 233
+     - 651
+     - 2,853
+     - 403
+     - 244
    * - 4
-     - 3,847
-     - 3,452
+     - 3,479
+     - 3,106
      - 327
-     - 644
-     - 2,775
-     - 453
-     - 243
+     - 626
+     - 3,208
+     - 426
+     - 244
    * - 5
-     - 4,034
-     - 3,682
+     - 3,587
+     - 3,164
      - 329
-     - 682
-     - 3,965
-     - 467
-     - 246
+     - 613
+     - 2,745
+     - 404
+     - 247
+
+The lemma checkers judge the cycles below, summed over the four domains.
+An urgent entry is due when its domain's window is clear and the scan is
+enabled, which is the case the urgent lemma requires to be accepted. The
+oldest extremum register and the fit bits were set in every test as well.
+
+.. list-table:: Traffic of the lemma checkers
+   :header-rows: 1
+
+   * - Test and seed
+     - Cycles with an urgent candidate
+     - Of them with the urgent entry due
+     - Scans stopped at a failing entry after an accept
+   * - ``props`` 1
+     - 836
+     - 79
+     - 461
+   * - ``props`` 2
+     - 1,527
+     - 231
+     - 476
+   * - ``props`` 3
+     - 382
+     - 74
+     - 657
+   * - ``props`` 4
+     - 715
+     - 144
+     - 537
+   * - ``props`` 5
+     - 652
+     - 118
+     - 583
+   * - ``protocol`` 1
+     - 218
+     - 63
+     - 310
+   * - ``protocol`` 2
+     - 312
+     - 78
+     - 191
+   * - ``protocol`` 3
+     - 241
+     - 40
+     - 156
 
 In the latency-class episodes the progressive module walks through its
 steps, one to three by its count, after its one demand, and the checker
 holds each step to the 48-cycle bound. This is simulation only; no formal
 task covers latency with a progressive row.
 
-As a check of the checker, a copy that charged each step against the
-fallback input of one cycle before, instead of three, failed all five seeds
-of ``props`` on the window assertion. The copy was not kept. A copy of the
-RTL with the third deliberate test bug of Section 4.1 (the upper sub-clocks
-use the count before a load) failed seed 1 of ``props`` on the assertion
-that every sub-clock fall is the step of the OFF grant before it.
+As a check of the checkers, each of the 70 assertions of the queue, scan,
+engine, gate and protocol checkers and of the bench was made to fail on a
+copy with one term changed, for example a compared term swapped for the one
+of the cycle before or a bound moved by one. The deliberate test bugs were
+applied to copies of the checkers in the build folder, one at a time under
+a plusarg of the copy, and are not part of the product. Each copy failed
+``props`` (``protocol`` for the protocol checks) on exactly the changed
+assertion, and the copy with no change passed. The table counts them.
+
+.. list-table:: Deliberate test bugs of the checkers
+   :header-rows: 1
+
+   * - Checker
+     - Assertions
+     - Copies that failed on the changed assertion
+   * - ``bdt_formal_queue_check.sv``
+     - 12
+     - 12
+   * - ``bdt_formal_scan_check.sv``
+     - 16
+     - 16
+   * - ``bdt_formal_engine_check.sv``
+     - 19
+     - 19
+   * - ``bdt_formal_gate_check.sv``
+     - 12
+     - 12
+   * - ``bdt_formal_protocol_check.sv``
+     - 5
+     - 5
+   * - ``bdt_formal_sim.sv``
+     - 6
+     - 6
+
+Earlier, a copy of the checker that charged each step against the fallback
+input of one cycle before, instead of three, failed all five seeds of
+``props`` on the window assertion, and a copy of the RTL with the third
+deliberate test bug of Section 4.1 (the upper sub-clocks use the count
+before a load) failed seed 1 of ``props`` on the assertion that every
+sub-clock fall is the step of the OFF grant before it. Neither copy was
+kept.
 
 9. Not proved
 =============
