@@ -360,11 +360,11 @@ module bdt_formal_engine_check
   int unsigned fit_cycles;
 
   always @(posedge clk_i) begin
-    if (rst_ni && recent_sum_q[Past] != '0)                         busy_windows <= busy_windows + 1;
+    if (rst_ni && recent_sum_q[Past] != '0) busy_windows <= busy_windows + 1;
     if (rst_ni && (engine_max_i[Older-1] != '0 || engine_min_i[Older-1] != '0)) begin
       deep_extrema <= deep_extrema + 1;
     end
-    if (rst_ni && fit_i != '0)                                      fit_cycles <= fit_cycles + 1;
+    if (rst_ni && fit_i != '0) fit_cycles <= fit_cycles + 1;
   end
 
   initial begin

@@ -336,8 +336,9 @@ module bdt_formal_sim;
 
   task automatic report_lemma_traffic();
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      $display("formal_sim: domain %0d: %0d urgent cycles, %0d with the urgent entry due, %0d scans stopped after an accept",
-               d, urgent_cycles[d], urgent_taken[d], stopped_scans[d]);
+      $display("formal_sim: domain %0d: %0d urgent cycles, %0d with the urgent entry due",
+               d, urgent_cycles[d], urgent_taken[d]);
+      $display("formal_sim: domain %0d: %0d scans stopped after an accept", d, stopped_scans[d]);
       $display("formal_sim: domain %0d: %0d busy windows, %0d oldest extrema set, %0d fit cycles",
                d, busy_windows[d], deep_extrema[d], fit_cycles[d]);
     end
