@@ -305,7 +305,7 @@ module bdt_formal_engine_check
               && min_suffix_i <= sum_t'(0) && min_suffix_i >= -sum_t'(1023))
 
   // ==========================================================================
-  // Fit group (tasks budget_fit_0 to _3, undecided in formal)
+  // Fit, room and cover groups (tasks budget_fit_*)
   // ==========================================================================
 
   // A set fit bit bounds every window the bypassed step joins against the
@@ -326,6 +326,52 @@ module bdt_formal_engine_check
   end
 
   `BDT_ASSERT(a_fit_bound, (fit_i & ~fit_bound) == '0)
+
+  // Peak and floor of the suffixes that end with the step of the cycle
+  // before, which the fit bits of that cycle were formed from
+  sum_t peak_q;
+  sum_t floor_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peak_q  <= '0;
+      floor_q <= '0;
+    end else begin
+      peak_q  <= queue_step_i + max_suffix_i;
+      floor_q <= queue_step_i + min_suffix_i;
+    end
+  end
+
+  // Room group: a set fit bit bounds the weight plus the peak and the floor
+  logic [NUM_ENTRIES-1:0] room_upper;
+  logic [NUM_ENTRIES-1:0] room_lower;
+
+  always_comb begin
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      room_upper[e] = weight[e] <= sum_t'(cfg_i.normal.up)
+                   && weight[e] <= sum_t'(cfg_i.normal.window_up)
+                   && weight[e] + peak_q <= sum_t'(cfg_i.normal.window_up);
+      room_lower[e] = weight[e] + floor_q >= -sum_t'(cfg_i.normal.window_down);
+    end
+  end
+
+  `BDT_ASSERT(a_room_upper, (fit_i & ~room_upper) == '0)
+  `BDT_ASSERT(a_room_lower, (fit_i & ~room_lower) == '0)
+
+  // Cover group: the peak and the floor lie in range and bound every ghost
+  // sum
+  logic [Past:1] peak_cover;
+
+  always_comb begin
+    for (int unsigned j = 1; j <= Past; j++) begin
+      peak_cover[j] = recent_sum_q[j] <= peak_q && recent_sum_q[j] >= floor_q;
+    end
+  end
+
+  `BDT_ASSERT(a_peak_cover, peak_cover == '1)
+  `BDT_ASSERT(a_peak_range,
+              peak_q >= -sum_t'(StepMax) && peak_q <= sum_t'(Past * StepMax)
+              && floor_q <= sum_t'(StepMax) && floor_q >= -sum_t'(Past * StepMax))
 
   // ==========================================================================
   // Order group (task budget_order)
