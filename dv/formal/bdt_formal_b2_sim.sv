@@ -2,6 +2,8 @@
 // bdt_formal_b2_sim.sv : review case B2 over every queue order
 // ============================================================================
 
+`include "bdt_assert.svh"
+
 module bdt_formal_b2_sim;
   import bdt_pkg::*;
   import bdt_formal_pkg::*;
@@ -85,6 +87,94 @@ module bdt_formal_b2_sim;
     .orders_ok_o  (orders_ok),
     .valid_o      (cfg_valid)
   );
+
+  // ==========================================================================
+  // Request protocol and grant schedule of the case
+  // ==========================================================================
+
+  // Every module holds an ON request from the request cycle until its grant
+  // and none afterwards, and is OFF until its grant. With both queues in
+  // identity order at an aging threshold of 16, every window from the first
+  // grant serves exactly one module of each domain. These are the request
+  // protocol of bdt_formal_b2 (PROTOCOL=1) and the grant schedule of
+  // bdt_formal_b2_engine (SCHEDULE=1).
+  localparam int unsigned CycleWidth    = 7;
+  localparam int unsigned RequestCycle  = 1;
+  localparam int unsigned FirstGrant    = RequestCycle + 1;
+  localparam int unsigned ScheduleAging = 16;
+  localparam int unsigned SlotShift     = $clog2(WindowLength);
+  localparam int unsigned CountWidth    = 3;
+
+  function automatic logic [1:0][NumModules-1:0] domain_modules();
+    logic [1:0][NumModules-1:0] modules;
+    modules = '0;
+    for (int unsigned d = 0; d < 2; d++) begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (B2Floorplan[d][e].valid) modules[d][B2Floorplan[d][e].module_id] = 1'b1;
+      end
+    end
+    return modules;
+  endfunction
+
+  localparam logic [1:0][NumModules-1:0] DomainModules = domain_modules();
+
+  logic [CycleWidth-1:0]      cycle_q;
+  logic [NumModules-1:0]      granted_q;
+  logic [NumModules-1:0]      served;
+  logic [CycleWidth-1:0]      since_first;
+  logic [CountWidth-1:0]      slots;
+  logic [1:0][CountWidth-1:0] served_count;
+  logic [1:0]                 schedule_ok;
+  logic                       identity_case;
+  int unsigned                schedule_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q   <= '0;
+      granted_q <= '0;
+    end else begin
+      cycle_q   <= (&cycle_q) ? cycle_q : cycle_q + 1'b1;
+      granted_q <= granted_q | grant;
+    end
+  end
+
+  always_comb begin
+    identity_case = aging_threshold == age_t'(ScheduleAging);
+    for (int unsigned d = 0; d < 2; d++) begin
+      for (int unsigned p = 0; p < NumEntries; p++) begin
+        if (domain_cfg[d].order[p] != entry_id_t'(p)) identity_case = 1'b0;
+      end
+    end
+    served      = granted_q | grant;
+    since_first = cycle_q - CycleWidth'(FirstGrant);
+    if (cycle_q < CycleWidth'(FirstGrant)) begin
+      slots = '0;
+    end else if ((since_first >> SlotShift) >= CycleWidth'(NumEntries - 1)) begin
+      slots = CountWidth'(NumEntries);
+    end else begin
+      slots = CountWidth'(since_first >> SlotShift) + 1'b1;
+    end
+    for (int unsigned d = 0; d < 2; d++) begin
+      served_count[d] = '0;
+      for (int unsigned m = 0; m < NumModules; m++) begin
+        served_count[d] += CountWidth'(served[m] && DomainModules[d][m]);
+      end
+      schedule_ok[d] = served_count[d] == slots;
+    end
+  end
+
+  for (genvar m = 0; m < NumModules; m++) begin : g_module
+    `BDT_ASSERT(a_b2_request,
+                req[m].valid == (cycle_q >= CycleWidth'(RequestCycle) && !granted_q[m])
+                && (!req[m].valid || req[m].dir == DirOn), clk, rst_n)
+    `BDT_ASSERT(a_b2_off, module_off[m] == !granted_q[m], clk, rst_n)
+  end
+
+  `BDT_ASSERT(a_b2_schedule, identity_case |-> schedule_ok == '1, clk, rst_n)
+
+  always @(posedge clk) begin
+    if (rst_n && identity_case) schedule_cycles <= schedule_cycles + 1;
+  end
 
   // ==========================================================================
   // Queue orders
@@ -225,6 +315,7 @@ module bdt_formal_b2_sim;
         end
       end
     end
+    $display("b2_orders: grant schedule checked in %0d cycles", schedule_cycles);
     $display("FIGURE b2_orders_runs %0d", runs);
     $display("FIGURE b2_orders_worst_wait %0d", worst);
     $display("b2_orders: %0d configurations at level %0d, longest wait %0d cycles, %0d above %0d",
@@ -286,6 +377,7 @@ module bdt_formal_b2_sim;
     aging_threshold = '0;
     worst           = 0;
     runs            = 0;
+    schedule_cycles = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
