@@ -1953,15 +1953,19 @@ marked.
      - Grant group
      - ``a_grant_charged``, ``a_grant_bound``
    * - ``budget_fit_0`` to ``_3`` (undecided or not run)
-     - Fit group
-     - ``a_fit_bound``
+     - Fit group, and the room and cover groups that split it
+     - ``a_fit_bound``, ``a_room_upper``, ``a_room_lower``,
+       ``a_peak_cover``, ``a_peak_range``
    * - ``budget_engine_0`` to ``_3`` (domains 1 to 3 not run)
      - P1 on ``step_o`` and the ranges of the budget group
      - ``a_engine_step``, ``a_engine_window``, ``a_engine_past_loose``,
        ``a_engine_suffix_range``
    * - ``b2_first``, ``b2_last``, ``b2_aging``
-     - P5 of review case B2
-     - Bench ``formal_b2`` (Section 7), not ``formal_sim``
+     - P5 of review case B2, its request protocol, and its grant schedule
+       with identity orders at an aging threshold of 16
+     - Bench ``formal_b2`` (Section 7), not ``formal_sim``: the wait and
+       registration checks of the bench, ``a_b2_request``, ``a_b2_off`` and
+       ``a_b2_schedule``
    * - ``count_range``
      - Range of the active sub-entry count
      - Not run: the register unit is not part of ``bdt_formal_dut``, and the
@@ -2012,6 +2016,13 @@ seconds.
      - 1
      - Below 1
      - FAIL, known
+
+Bench ``formal_b2`` was run with its new checks on the first two orders of
+domain 0 against all 120 orders of domain 1 at every threshold (11,760
+configurations, 75 seconds) and on ``sample`` with 2,000 configurations
+(14 seconds). Both passed with a longest wait of 41 cycles, and the grant
+schedule was checked in the 44 cycles of its one configuration. The three
+parts of ``orders`` and the full ``sample`` were not rerun.
 
 The table gives the traffic that each seed of ``props`` passes through the
 checkers. ``props`` and ``protocol`` fail when any column of either table
@@ -2073,7 +2084,8 @@ case, so random traffic at these rates is a weak check of P5.
 The lemma checkers judge the cycles below, summed over the four domains.
 An urgent entry is due when its domain's window is clear and the scan is
 enabled, which is the case the urgent lemma requires to be accepted. The
-oldest extremum register and the fit bits were set in every test as well.
+oldest extremum register of the window unit and the fit bits of the bypass
+were set in every seed of both tests as well.
 
 .. list-table:: Traffic of the lemma checkers
    :header-rows: 1
@@ -2120,14 +2132,16 @@ steps, one to three by its count, after its one demand, and the checker
 holds each step to the 48-cycle bound. This is simulation only; no formal
 task covers latency with a progressive row.
 
-As a check of the checkers, each of the 70 assertions of the queue, scan,
-engine, gate and protocol checkers and of the bench was made to fail on a
-copy with one term changed, for example a compared term swapped for the one
-of the cycle before or a bound moved by one. The deliberate test bugs were
+As a check of the checkers, each of the 77 assertions of the queue, scan,
+engine, gate and protocol checkers and of the two benches was made to fail
+on a copy with one term changed, for example a compared term swapped for
+the one of the cycle before or a bound moved by one. The deliberate test bugs were
 applied to copies of the checkers in the build folder, one at a time under
 a plusarg of the copy, and are not part of the product. Each copy failed
 ``props`` (``protocol`` for the protocol checks) on exactly the changed
-assertion, and the copy with no change passed. The table counts them.
+assertion, and the copy with no change passed. The copies of ``formal_b2``
+ran the first order of domain 0 against the first two of domain 1. The
+table counts them.
 
 .. list-table:: Deliberate test bugs of the checkers
    :header-rows: 1
@@ -2142,8 +2156,8 @@ assertion, and the copy with no change passed. The table counts them.
      - 16
      - 16
    * - ``bdt_formal_engine_check.sv``
-     - 19
-     - 19
+     - 23
+     - 23
    * - ``bdt_formal_gate_check.sv``
      - 12
      - 12
@@ -2153,6 +2167,9 @@ assertion, and the copy with no change passed. The table counts them.
    * - ``bdt_formal_sim.sv``
      - 6
      - 6
+   * - ``bdt_formal_b2_sim.sv``
+     - 3
+     - 3
 
 Earlier, a copy of the checker that charged each step against the fallback
 input of one cycle before, instead of three, failed all five seeds of
