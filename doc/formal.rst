@@ -1986,7 +1986,7 @@ failure of Section 6 on ``a_latency`` for module 8. Run with every
 assertion reported rather than stopped at the first, ``starved_pair``
 fails on ``a_latency`` alone, so the other checks hold on its trace too. The results below are from ``python3 dv/run_tests.py --bench
 formal_sim --coverage --jobs 2 --build-jobs 1``, the command of ``make test
-COVERAGE=1`` narrowed to the bench, on a shared machine. The build took 58
+COVERAGE=1`` narrowed to the bench, on a shared machine. The build took 90
 seconds.
 
 .. list-table:: Results of the simulation tests
@@ -1998,11 +1998,11 @@ seconds.
      - Result
    * - ``props``
      - 1 to 5
-     - 15 to 18
+     - 13 to 19
      - PASS
    * - ``protocol``
      - 1 to 3
-     - 15 to 17
+     - 17 to 18
      - PASS
    * - ``shared_case``
      - 1
