@@ -400,10 +400,11 @@ module bdt_formal_engine_check
   // ==========================================================================
 
   // Cycles with a ghost sum away from zero, with an extremum of the oldest
-  // register away from zero, and with a set fit bit
+  // register away from zero, with a set fit bit and with a bypass
   int unsigned busy_windows;
   int unsigned deep_extrema;
   int unsigned fit_cycles;
+  int unsigned bypass_cycles;
 
   always @(posedge clk_i) begin
     if (rst_ni && recent_sum_q[Past] != '0) busy_windows <= busy_windows + 1;
@@ -411,12 +412,14 @@ module bdt_formal_engine_check
       deep_extrema <= deep_extrema + 1;
     end
     if (rst_ni && fit_i != '0) fit_cycles <= fit_cycles + 1;
+    if (rst_ni && bypass_i != '0) bypass_cycles <= bypass_cycles + 1;
   end
 
   initial begin
-    busy_windows = 0;
-    deep_extrema = 0;
-    fit_cycles   = 0;
+    busy_windows  = 0;
+    deep_extrema  = 0;
+    fit_cycles    = 0;
+    bypass_cycles = 0;
   end
 
 endmodule

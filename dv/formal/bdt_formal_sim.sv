@@ -283,6 +283,7 @@ module bdt_formal_sim;
   int unsigned deep_extrema  [NumDomains];
   int unsigned fit_cycles    [NumDomains];
   int unsigned stopped_scans [NumDomains];
+  int unsigned bypass_cycles [NumDomains];
 
   for (genvar d = 0; d < NumDomains; d++) begin : g_domain
     bdt_formal_engine_check u_engine_check (
@@ -316,6 +317,7 @@ module bdt_formal_sim;
     assign busy_windows[d]  = u_engine_check.busy_windows;
     assign deep_extrema[d]  = u_engine_check.deep_extrema;
     assign fit_cycles[d]    = u_engine_check.fit_cycles;
+    assign bypass_cycles[d] = u_engine_check.bypass_cycles;
     assign stopped_scans[d] = u_dut.u_admission.gen_domain[d].u_queue.u_scan_check.stopped_scans;
   end
 
@@ -338,7 +340,8 @@ module bdt_formal_sim;
     for (int unsigned d = 0; d < NumDomains; d++) begin
       $display("formal_sim: domain %0d: %0d urgent cycles, %0d with the urgent entry due",
                d, urgent_cycles[d], urgent_taken[d]);
-      $display("formal_sim: domain %0d: %0d scans stopped after an accept", d, stopped_scans[d]);
+      $display("formal_sim: domain %0d: %0d scans stopped after an accept, %0d bypass cycles", d,
+               stopped_scans[d], bypass_cycles[d]);
       $display("formal_sim: domain %0d: %0d busy windows, %0d oldest extrema set, %0d fit cycles",
                d, busy_windows[d], deep_extrema[d], fit_cycles[d]);
     end
@@ -349,17 +352,20 @@ module bdt_formal_sim;
     int unsigned extrema;
     int unsigned fits;
     int unsigned stops;
-    due     = 0;
-    extrema = 0;
-    fits    = 0;
-    stops   = 0;
+    int unsigned bypasses;
+    due      = 0;
+    extrema  = 0;
+    fits     = 0;
+    stops    = 0;
+    bypasses = 0;
     for (int unsigned d = 0; d < NumDomains; d++) begin
-      due     += urgent_taken[d];
-      extrema += deep_extrema[d];
-      fits    += fit_cycles[d];
-      stops   += stopped_scans[d];
+      due      += urgent_taken[d];
+      extrema  += deep_extrema[d];
+      fits     += fit_cycles[d];
+      stops    += stopped_scans[d];
+      bypasses += bypass_cycles[d];
     end
-    return due == 0 || extrema == 0 || fits == 0 || stops == 0;
+    return due == 0 || extrema == 0 || fits == 0 || stops == 0 || bypasses == 0;
   endfunction
 
   // ==========================================================================
