@@ -1986,7 +1986,7 @@ failure of Section 6 on ``a_latency`` for module 8. Run with every
 assertion reported rather than stopped at the first, ``starved_pair``
 fails on ``a_latency`` alone, so the other checks hold on its trace too. The results below are from ``python3 dv/run_tests.py --bench
 formal_sim --coverage --jobs 2 --build-jobs 1``, the command of ``make test
-COVERAGE=1`` narrowed to the bench, on a shared machine. The build took 90
+COVERAGE=1`` narrowed to the bench, on a shared machine. The build took 117
 seconds.
 
 .. list-table:: Results of the simulation tests
@@ -1998,11 +1998,11 @@ seconds.
      - Result
    * - ``props``
      - 1 to 5
-     - 13 to 19
+     - 16 to 19
      - PASS
    * - ``protocol``
      - 1 to 3
-     - 17 to 18
+     - 15 to 18
      - PASS
    * - ``shared_case``
      - 1
@@ -2094,38 +2094,47 @@ were set in every seed of both tests as well.
      - Cycles with an urgent candidate
      - Of them with the urgent entry due
      - Scans stopped at a failing entry after an accept
+     - Cycles with a bypass
    * - ``props`` 1
      - 836
      - 79
      - 461
+     - 182
    * - ``props`` 2
      - 1,527
      - 231
      - 476
+     - 287
    * - ``props`` 3
      - 382
      - 74
      - 657
+     - 118
    * - ``props`` 4
      - 715
      - 144
      - 537
+     - 122
    * - ``props`` 5
      - 652
      - 118
      - 583
+     - 152
    * - ``protocol`` 1
      - 218
      - 63
      - 310
+     - 31
    * - ``protocol`` 2
      - 312
      - 78
      - 191
+     - 33
    * - ``protocol`` 3
      - 241
      - 40
      - 156
+     - 22
 
 In the latency-class episodes the progressive module walks through its
 steps, one to three by its count, after its one demand, and the checker
