@@ -1975,11 +1975,13 @@ marked.
      - Not run: the invariants read the request model of
        ``bdt_formal_latency``
 
-The engine, queue and scan checkers take the side conditions of each lemma
-that a task assumes but no task proves on the engine (the ranges of the
-extrema and the step, at most one urgent entry) as the antecedent of the
-lemma. Every side condition that a task proves is asserted in its own
-right.
+Where a harness states a lemma under side conditions on the inputs of the
+queue (the ranges of the extrema and the step, at most one urgent entry,
+weights within both budget sets and an idle bypass beside an urgent entry),
+the checkers take them as the antecedent of the lemma, as the harness does.
+Each side condition is also asserted in its own right (``a_order_one_urgent``,
+``a_engine_suffix_range``, ``a_port_step_range``, ``a_urgent_bypass_idle``),
+and the commit rules of the bench keep every weight within both sets.
 
 Every test passes except ``starved_pair``, which fails as the known
 failure of Section 6 on ``a_latency`` for module 8. Run with every

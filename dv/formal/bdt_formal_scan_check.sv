@@ -555,10 +555,10 @@ module bdt_formal_scan_check
   // Lemmas (tasks budget_prefix to budget_scan_urgent, budget_rotation)
   // ==========================================================================
 
-  // Each lemma is checked with the side conditions that no task proves on
-  // the engine (the ranges of the extrema and the step, at most one urgent
-  // entry) as its antecedent. The side conditions proved by other tasks are
-  // checked in their own right.
+  // The side conditions on the queue inputs (the ranges of the extrema and
+  // the step, at most one urgent entry) are the antecedent of the lemmas
+  // that the harness states under them. They are asserted on the engine in
+  // the engine checker, and those on the queue registers here.
   logic scan_fits;
   logic ranged;
 
