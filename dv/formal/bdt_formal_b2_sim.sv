@@ -164,9 +164,12 @@ module bdt_formal_b2_sim;
   end
 
   for (genvar m = 0; m < NumModules; m++) begin : g_module
-    `BDT_ASSERT(a_b2_request,
-                req[m].valid == (cycle_q >= CycleWidth'(RequestCycle) && !granted_q[m])
-                && (!req[m].valid || req[m].dir == DirOn), clk, rst_n)
+    request_t expected;
+
+    assign expected = (cycle_q >= CycleWidth'(RequestCycle) && !granted_q[m])
+                    ? '{valid: 1'b1, dir: DirOn} : '0;
+
+    `BDT_ASSERT(a_b2_request, req[m] == expected, clk, rst_n)
     `BDT_ASSERT(a_b2_off, module_off[m] == !granted_q[m], clk, rst_n)
   end
 
