@@ -2064,10 +2064,9 @@ marked.
      - ``a_port_accept_allowed``, ``a_port_bypass_accepted``,
        ``a_port_requested``, ``a_port_accepted``, ``a_port_urgent``,
        ``a_port_step_pair``, ``a_port_step``, ``a_port_step_range``
-   * - None (Section 4.2)
-     - Scan lemma at the queue ports, argued from the queue source
-     - ``a_contract_scan``, and ``a_port_accept_dir`` for the accepted
-       directions it reads
+   * - ``budget_ports_scan``
+     - Scan lemma at the queue ports, and the accepted directions it reads
+     - ``a_contract_scan``, ``a_port_accept_dir``
    * - ``budget_prefix``, ``budget_trees``, ``budget_gather``,
        ``budget_sums``, ``budget_rooms``
      - Prefix networks, trees, gather, slot sums, rooms
@@ -2089,7 +2088,7 @@ marked.
    * - ``budget_order``
      - At most one urgent entry, order copies are permutations
      - ``a_order_one_urgent``, ``a_order_permutation``, ``a_scan_order``
-   * - ``budget_window_0`` to ``_3`` (domain 3 not run)
+   * - ``budget_window_0`` to ``_3``
      - Window group
      - ``a_window_sums``, ``a_window_sum_range``, ``a_window_match``,
        ``a_window_extrema_range``, ``a_window_max_cover``,
@@ -2098,11 +2097,16 @@ marked.
    * - ``budget_grant_0`` to ``_3``
      - Grant group
      - ``a_grant_charged``, ``a_grant_bound``
-   * - ``budget_fit_0`` to ``_3`` (undecided or not run)
-     - Fit group, and the room and cover groups that split it
-     - ``a_fit_bound``, ``a_room_upper``, ``a_room_lower``,
-       ``a_peak_cover``, ``a_peak_range``
-   * - ``budget_engine_0`` to ``_3`` (domains 1 to 3 not run)
+   * - ``budget_fit_up_0`` to ``_3``, ``budget_fit_down_0`` to ``_3``
+     - Room group, upper and lower side
+     - ``a_room_upper``, ``a_room_lower``
+   * - ``budget_fit_cover_0`` to ``_3``
+     - Cover group
+     - ``a_peak_cover``, ``a_peak_range``
+   * - ``budget_fit_0`` to ``_3``
+     - Fit group
+     - ``a_fit_bound``
+   * - ``budget_engine_0`` to ``_3``
      - P1 on ``step_o`` and the ranges of the budget group
      - ``a_engine_step``, ``a_engine_window``, ``a_engine_past_loose``,
        ``a_engine_suffix_range``

@@ -198,13 +198,12 @@ module bdt_formal_engine_check
                     : sum_t'(cfg_i.fallback.window_down);
 
   // ==========================================================================
-  // Scan lemma at the queue ports
+  // Scan lemma at the queue ports (task budget_ports_scan)
   // ==========================================================================
 
   // The item of the port contract that the budget group assumes: what the
   // queue accepted in the cycle before fits the rooms of that cycle, unless
-  // it bypassed or the ranges fail. The scan tasks prove it on the next
-  // accept vector inside the queue, and its form at the ports is not proved.
+  // it bypassed or the ranges fail
   budget_set_t budget_q;
   sum_t        upper_suffix_q;
   sum_t        lower_suffix_q;

@@ -97,7 +97,7 @@ module bdt_formal_queue_check
   `BDT_ASSERT(a_port_step_range, step_i <= sum_t'(StepMax) && step_i >= -sum_t'(StepMax))
 
   // The queue's own registered directions are those kept above, which the
-  // scan lemma at the ports reads (task budget_ports_scan, in progress)
+  // scan lemma at the ports reads (task budget_ports_scan)
   `BDT_ASSERT(a_port_accept_dir, accept_dir_copy_i == dir_q)
 
   // ==========================================================================
