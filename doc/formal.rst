@@ -2138,8 +2138,8 @@ failure of Section 6 on ``a_latency`` for module 8. Run with every
 assertion reported rather than stopped at the first, ``starved_pair``
 fails on ``a_latency`` alone, so the other checks hold on its trace too. The results below are from ``python3 dv/run_tests.py --bench
 formal_sim --coverage --jobs 2 --build-jobs 1``, the command of ``make test
-COVERAGE=1`` narrowed to the bench, on a shared machine. The build took 117
-seconds.
+COVERAGE=1`` narrowed to the bench, on a shared machine. The build took 58
+seconds in the first run after the last change to the RTL.
 
 .. list-table:: Results of the simulation tests
    :header-rows: 1
@@ -2150,11 +2150,11 @@ seconds.
      - Result
    * - ``props``
      - 1 to 5
-     - 16 to 19
+     - 12 to 16
      - PASS
    * - ``protocol``
      - 1 to 3
-     - 15 to 18
+     - 12 to 17
      - PASS
    * - ``shared_case``
      - 1
@@ -2171,8 +2171,8 @@ seconds.
 
 Bench ``formal_b2`` was run with its new checks on the first two orders of
 domain 0 against all 120 orders of domain 1 at every threshold (11,760
-configurations, 75 seconds) and on ``sample`` with 2,000 configurations
-(14 seconds). Both passed with a longest wait of 41 cycles, and the grant
+configurations, 67 seconds) and on ``sample`` with 2,000 configurations
+(13 seconds). Both passed with a longest wait of 41 cycles, and the grant
 schedule was checked in the 44 cycles of its one configuration. The three
 parts of ``orders`` and the full ``sample`` were not rerun.
 
