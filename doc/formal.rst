@@ -2111,8 +2111,8 @@ marked.
      - ``a_engine_step``, ``a_engine_window``, ``a_engine_past_loose``,
        ``a_engine_suffix_range``
    * - ``b2_first``, ``b2_last``, ``b2_aging``
-     - P5 of review case B2, its request protocol, and its grant schedule
-       with identity orders at an aging threshold of 16
+     - P5 of review case B2, the request protocol of the case, and its grant
+       schedule of one module of each domain per window
      - Bench ``formal_b2`` (Section 7), not ``formal_sim``: the wait and
        registration checks of the bench, ``a_b2_request``, ``a_b2_off`` and
        ``a_b2_schedule``
@@ -2171,10 +2171,12 @@ seconds in the first run after the last change to the RTL.
 
 Bench ``formal_b2`` was run with its new checks on the first two orders of
 domain 0 against all 120 orders of domain 1 at every threshold (11,760
-configurations, 67 seconds) and on ``sample`` with 2,000 configurations
-(13 seconds). Both passed with a longest wait of 41 cycles, and the grant
-schedule was checked in the 44 cycles of its one configuration. The three
-parts of ``orders`` and the full ``sample`` were not rerun.
+configurations, 50 seconds) and on ``sample`` with 2,000 configurations
+(9 seconds). Both passed with a longest wait of 41 cycles. The grant
+schedule held in every configuration, checked in every cycle from the first
+grant until the last (470,400 cycles in ``orders`` and 80,000 in
+``sample``). The three parts of ``orders`` and the full ``sample`` were not
+rerun.
 
 The table gives the traffic that each seed of ``props`` passes through the
 checkers. ``props`` and ``protocol`` fail when any column of either table

@@ -93,15 +93,12 @@ module bdt_formal_b2_sim;
   // ==========================================================================
 
   // Every module holds an ON request from the request cycle until its grant
-  // and none afterwards, and is OFF until its grant. With both queues in
-  // identity order at an aging threshold of 16, every window from the first
-  // grant serves exactly one module of each domain. These are the request
-  // protocol of bdt_formal_b2 (PROTOCOL=1) and the grant schedule of
-  // bdt_formal_b2_engine (SCHEDULE=1).
+  // and none afterwards, and is OFF until its grant (task b2_protocol). Every
+  // window from the first grant serves exactly one module of each domain
+  // (the grant schedule of task b2_free).
   localparam int unsigned CycleWidth    = 7;
   localparam int unsigned RequestCycle  = 1;
   localparam int unsigned FirstGrant    = RequestCycle + 1;
-  localparam int unsigned ScheduleAging = 16;
   localparam int unsigned SlotShift     = $clog2(WindowLength);
   localparam int unsigned CountWidth    = 3;
 
@@ -125,7 +122,6 @@ module bdt_formal_b2_sim;
   logic [CountWidth-1:0]      slots;
   logic [1:0][CountWidth-1:0] served_count;
   logic [1:0]                 schedule_ok;
-  logic                       identity_case;
   int unsigned                schedule_cycles;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -139,12 +135,6 @@ module bdt_formal_b2_sim;
   end
 
   always_comb begin
-    identity_case = aging_threshold == age_t'(ScheduleAging);
-    for (int unsigned d = 0; d < 2; d++) begin
-      for (int unsigned p = 0; p < NumEntries; p++) begin
-        if (domain_cfg[d].order[p] != entry_id_t'(p)) identity_case = 1'b0;
-      end
-    end
     served      = granted_q | grant;
     since_first = cycle_q - CycleWidth'(FirstGrant);
     if (cycle_q < CycleWidth'(FirstGrant)) begin
@@ -173,10 +163,12 @@ module bdt_formal_b2_sim;
     `BDT_ASSERT(a_b2_off, module_off[m] == !granted_q[m], clk, rst_n)
   end
 
-  `BDT_ASSERT(a_b2_schedule, identity_case |-> schedule_ok == '1, clk, rst_n)
+  `BDT_ASSERT(a_b2_schedule, schedule_ok == '1, clk, rst_n)
 
   always @(posedge clk) begin
-    if (rst_n && identity_case) schedule_cycles <= schedule_cycles + 1;
+    if (rst_n && cycle_q >= CycleWidth'(FirstGrant) && served != '1) begin
+      schedule_cycles <= schedule_cycles + 1;
+    end
   end
 
   // ==========================================================================
@@ -363,6 +355,7 @@ module bdt_formal_b2_sim;
     end
     $display("FIGURE b2_sample_runs %0d", runs);
     $display("FIGURE b2_sample_worst_wait %0d", worst);
+    $display("b2_sample: grant schedule checked in %0d cycles", schedule_cycles);
     $display("b2_sample: %0d configurations, longest wait %0d cycles, %0d above %0d", runs, worst,
              failures, LatencyBound);
     if (failures != 0) begin
