@@ -2,6 +2,8 @@
 // bdt_formal_b2_sim.sv : review case B2 over every queue order
 // ============================================================================
 
+`include "bdt_assert.svh"
+
 module bdt_formal_b2_sim;
   import bdt_pkg::*;
   import bdt_formal_pkg::*;
@@ -85,6 +87,89 @@ module bdt_formal_b2_sim;
     .orders_ok_o  (orders_ok),
     .valid_o      (cfg_valid)
   );
+
+  // ==========================================================================
+  // Request protocol and grant schedule of the case
+  // ==========================================================================
+
+  // Every module holds an ON request from the request cycle until its grant
+  // and none afterwards, and is OFF until its grant (task b2_protocol). Every
+  // window from the first grant serves exactly one module of each domain
+  // (the grant schedule of task b2_free).
+  localparam int unsigned CycleWidth    = 7;
+  localparam int unsigned RequestCycle  = 1;
+  localparam int unsigned FirstGrant    = RequestCycle + 1;
+  localparam int unsigned SlotShift     = $clog2(WindowLength);
+  localparam int unsigned CountWidth    = 3;
+
+  function automatic logic [1:0][NumModules-1:0] domain_modules();
+    logic [1:0][NumModules-1:0] modules;
+    modules = '0;
+    for (int unsigned d = 0; d < 2; d++) begin
+      for (int unsigned e = 0; e < NumEntries; e++) begin
+        if (B2Floorplan[d][e].valid) modules[d][B2Floorplan[d][e].module_id] = 1'b1;
+      end
+    end
+    return modules;
+  endfunction
+
+  localparam logic [1:0][NumModules-1:0] DomainModules = domain_modules();
+
+  logic [CycleWidth-1:0]      cycle_q;
+  logic [NumModules-1:0]      granted_q;
+  logic [NumModules-1:0]      served;
+  logic [CycleWidth-1:0]      since_first;
+  logic [CountWidth-1:0]      slots;
+  logic [1:0][CountWidth-1:0] served_count;
+  logic [1:0]                 schedule_ok;
+  int unsigned                schedule_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_q   <= '0;
+      granted_q <= '0;
+    end else begin
+      cycle_q   <= (&cycle_q) ? cycle_q : cycle_q + 1'b1;
+      granted_q <= granted_q | grant;
+    end
+  end
+
+  always_comb begin
+    served      = granted_q | grant;
+    since_first = cycle_q - CycleWidth'(FirstGrant);
+    if (cycle_q < CycleWidth'(FirstGrant)) begin
+      slots = '0;
+    end else if ((since_first >> SlotShift) >= CycleWidth'(NumEntries - 1)) begin
+      slots = CountWidth'(NumEntries);
+    end else begin
+      slots = CountWidth'(since_first >> SlotShift) + 1'b1;
+    end
+    for (int unsigned d = 0; d < 2; d++) begin
+      served_count[d] = '0;
+      for (int unsigned m = 0; m < NumModules; m++) begin
+        served_count[d] += CountWidth'(served[m] && DomainModules[d][m]);
+      end
+      schedule_ok[d] = served_count[d] == slots;
+    end
+  end
+
+  for (genvar m = 0; m < NumModules; m++) begin : g_module
+    request_t expected;
+
+    assign expected = (cycle_q >= CycleWidth'(RequestCycle) && !granted_q[m])
+                    ? '{valid: 1'b1, dir: DirOn} : '0;
+
+    `BDT_ASSERT(a_b2_request, req[m] == expected, clk, rst_n)
+    `BDT_ASSERT(a_b2_off, module_off[m] == !granted_q[m], clk, rst_n)
+  end
+
+  `BDT_ASSERT(a_b2_schedule, schedule_ok == '1, clk, rst_n)
+
+  always @(posedge clk) begin
+    if (rst_n && cycle_q >= CycleWidth'(FirstGrant) && served != '1) begin
+      schedule_cycles <= schedule_cycles + 1;
+    end
+  end
 
   // ==========================================================================
   // Queue orders
@@ -225,6 +310,7 @@ module bdt_formal_b2_sim;
         end
       end
     end
+    $display("b2_orders: grant schedule checked in %0d cycles", schedule_cycles);
     $display("FIGURE b2_orders_runs %0d", runs);
     $display("FIGURE b2_orders_worst_wait %0d", worst);
     $display("b2_orders: %0d configurations at level %0d, longest wait %0d cycles, %0d above %0d",
@@ -269,6 +355,7 @@ module bdt_formal_b2_sim;
     end
     $display("FIGURE b2_sample_runs %0d", runs);
     $display("FIGURE b2_sample_worst_wait %0d", worst);
+    $display("b2_sample: grant schedule checked in %0d cycles", schedule_cycles);
     $display("b2_sample: %0d configurations, longest wait %0d cycles, %0d above %0d", runs, worst,
              failures, LatencyBound);
     if (failures != 0) begin
@@ -286,6 +373,7 @@ module bdt_formal_b2_sim;
     aging_threshold = '0;
     worst           = 0;
     runs            = 0;
+    schedule_cycles = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
