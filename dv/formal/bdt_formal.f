@@ -35,3 +35,4 @@ bdt_formal_avail.sv
 bdt_formal_regs.sv
 bdt_formal_latency.sv
 bdt_formal_urgent.sv
+bdt_formal_b2_engine.sv

@@ -11,7 +11,8 @@ module bdt_formal_b2
   parameter int unsigned LEVEL      = 16,
   parameter bit          FREE_ORDER = 1'b0,
   parameter int unsigned AGING      = 16,
-  parameter bit          FREE_AGING = 1'b0
+  parameter bit          FREE_AGING = 1'b0,
+  parameter bit          PROTOCOL   = 1'b0
 ) (
   input  logic                            clk_i,
   input  domain_cfg_t [FormalDomains-1:0] domain_cfg_i,
@@ -25,6 +26,10 @@ module bdt_formal_b2
   localparam int unsigned NumEntries   = FormalEntries;
   localparam int unsigned LatencyBound = 48;
   localparam int unsigned WaitWidth    = 7;
+
+  // Value of the cycle counter in the cycle the eleven requests are
+  // registered
+  localparam int unsigned RequestCycle = 1;
 
   // ==========================================================================
   // Floorplan
@@ -211,11 +216,33 @@ module bdt_formal_b2
   end
 
   // ==========================================================================
+  // Request protocol of the case
+  // ==========================================================================
+
+  // The requests and OFF states that bdt_formal_b2_engine drives in place
+  // of the availability interface
+  logic [NumModules-1:0][1:0] protocol_ok;
+
+  always_comb begin
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      protocol_ok[m][0] = req[m].valid == (cycle_q >= WaitWidth'(RequestCycle) && !granted_q[m])
+                       && (!req[m].valid || req[m].dir == DirOn);
+      protocol_ok[m][1] = module_off[m] == !granted_q[m];
+    end
+  end
+
+  // ==========================================================================
   // Assertions and covers
   // ==========================================================================
 
   always @(posedge clk_i) begin
-    if (rst_n && !COVER) begin
+    if (rst_n && PROTOCOL) begin
+      for (int unsigned m = 0; m < NumModules; m++) begin
+        assert (protocol_ok[m][0]);
+        assert (protocol_ok[m][1]);
+      end
+    end
+    if (rst_n && !COVER && !PROTOCOL) begin
       for (int unsigned m = 0; m < NumModules; m++) begin
         assert (!((new_req[m] || open[m]) && !grant[m]
                   && wait_cycles[m] >= WaitWidth'(LatencyBound)));
