@@ -221,12 +221,16 @@ module bdt_formal_b2
 
   // The requests and OFF states that bdt_formal_b2_engine drives in place
   // of the availability interface
-  logic [NumModules-1:0][1:0] protocol_ok;
+  request_t [NumModules-1:0]      protocol_req;
+  logic     [NumModules-1:0][1:0] protocol_ok;
 
   always_comb begin
     for (int unsigned m = 0; m < NumModules; m++) begin
-      protocol_ok[m][0] = req[m].valid == (cycle_q >= WaitWidth'(RequestCycle) && !granted_q[m])
-                       && (!req[m].valid || req[m].dir == DirOn);
+      protocol_req[m] = '0;
+      if (cycle_q >= WaitWidth'(RequestCycle) && !granted_q[m]) begin
+        protocol_req[m] = '{valid: 1'b1, dir: DirOn};
+      end
+      protocol_ok[m][0] = req[m] == protocol_req[m];
       protocol_ok[m][1] = module_off[m] == !granted_q[m];
     end
   end

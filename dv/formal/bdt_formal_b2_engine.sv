@@ -120,7 +120,8 @@ module bdt_formal_b2_engine
 
   // The availability interface is replaced by the requests it registers in
   // the case: every module holds an ON request from the request cycle until
-  // its grant and none afterwards, and is OFF until its grant.
+  // its grant and none afterwards, and is OFF until its grant. An empty
+  // register entry is all zeros, as the gating state machine drives it.
   logic [CycleWidth-1:0] cycle_q;
   logic [NumModules-1:0] granted_q;
 
@@ -144,9 +145,11 @@ module bdt_formal_b2_engine
 
   always_comb begin
     for (int unsigned m = 0; m < NumModules; m++) begin
-      req[m].valid  = cycle_q >= CycleWidth'(RequestCycle) && !granted_q[m];
-      req[m].dir    = DirOn;
+      req[m]        = '0;
       module_off[m] = !granted_q[m];
+      if (cycle_q >= CycleWidth'(RequestCycle) && !granted_q[m]) begin
+        req[m] = '{valid: 1'b1, dir: DirOn};
+      end
     end
   end
 
