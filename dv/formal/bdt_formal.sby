@@ -75,13 +75,15 @@ aging_limit         p5        cover
 latency_protocol    protocol  pdr
 latency_urgent      urgent    kind_bw
 latency_bound       bound     kind_two
+latency_bound_pdr   bound     pdr
 latency_zero        zero      long
 cover_safety        cover     hcov
 cover_latency       cover     hcov
 b2_first            b2        long
 b2_last             b2        long
 b2_aging            b2        long
-b2_free             b2        long
+b2_free             b2e       long
+b2_protocol         b2        pdr
 b2_cover            b2        cover
 
 [options]
@@ -105,6 +107,8 @@ b2_cover: depth 50
 edges_cover: depth 30
 multiclock off
 timeout 1200
+b2_free: timeout 3600
+latency_bound_pdr: timeout 5100
 
 [engines]
 pdr: abc pdr
@@ -156,6 +160,7 @@ budget_scan_urgent: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_
 latency_protocol:   read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_harness -G PROPERTY=7
 latency_urgent:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_urgent
 latency_bound:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_latency -G AGING_MAX=39 -G RESTATED=1 -G INVARIANTS=1 -G SCAN_LEMMA=1
+latency_bound_pdr:  read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_latency -G AGING_MAX=39 -G RESTATED=1 -G INVARIANTS=1 -G SCAN_LEMMA=1
 latency_zero:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_latency -G AGING_MIN=0 -G AGING_MAX=0 -G ZERO_CASE=1 -G PROGRESSIVE=0 -G FALLBACK=0
 budget_ports:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue_port
 budget_order:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_engine -G LEMMA=3 -G DOMAIN=4
@@ -194,7 +199,8 @@ cover_latency:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_
 b2_first:           read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2 -G SHARED=0
 b2_last:            read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2 -G SHARED=10
 b2_aging:           read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2 -G SHARED=0 -G FREE_AGING=1
-b2_free:            read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2 -G SHARED=0 -G LEVEL=0 -G FREE_ORDER=1 -G FREE_AGING=1
+b2_free:            read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2_engine -G SHARED=0 -G LEVEL=0 -G FREE_ORDER=1 -G FREE_AGING=1 -G SCHEDULE=1
+b2_protocol:        read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2 -G SHARED=0 -G LEVEL=0 -G FREE_ORDER=1 -G FREE_AGING=1 -G PROTOCOL=1
 b2_cover:           read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2 -G SHARED=0 -G COVER=1
 engine:             hierarchy -top bdt_formal_engine
 engine:             cutpoint -noscopeinfo w:*u_queue.accept_o w:*u_queue.step_pair_o w:*u_queue.step_o w:*u_queue.urgent_o w:*u_queue.requested_o w:*u_queue.accepted_o w:*u_queue.denied_o
@@ -205,6 +211,7 @@ gates:              prep -top bdt_formal_gates
 avail:              prep -top bdt_formal_avail
 regs:               prep -top bdt_formal_regs
 b2:                 prep -top bdt_formal_b2
+b2e:                prep -top bdt_formal_b2_engine
 protocol:           prep -top bdt_formal_harness
 urgent:             prep -top bdt_formal_urgent
 bound:              prep -top bdt_formal_latency
@@ -216,6 +223,8 @@ p5:                 prep -top bdt_formal_harness
 hcov:               prep -top bdt_formal_harness
 latency_bound:      flatten
 latency_bound:      cutpoint -noscopeinfo w:*u_queue.accept_d
+latency_bound_pdr:  flatten
+latency_bound_pdr:  cutpoint -noscopeinfo w:*u_queue.accept_d
 budget_first:       flatten
 budget_first:       cutpoint -noscopeinfo w:*u_scan.slot_over
 budget_head:        flatten
@@ -266,3 +275,4 @@ bdt_formal_avail.sv
 bdt_formal_regs.sv
 bdt_formal_latency.sv
 bdt_formal_urgent.sv
+bdt_formal_b2_engine.sv
