@@ -70,6 +70,8 @@ harness by the task named in Section 4. The harness tops are listed below.
        sub-entry count that P2 assumes
    * - ``bdt_formal_b2``
      - Review case B2 with its own floorplan
+   * - ``bdt_formal_b2_engine``
+     - The engine alone on the requests of case B2, with its grant schedule
    * - ``bdt_formal_latency``
      - The engine alone on requests that follow the protocol of the latency
        class, with the waiting times and the induction invariants of P5
@@ -104,6 +106,8 @@ The files below are all in ``dv/formal``.
      - Register unit harness for the sub-entry count range
    * - ``bdt_formal_b2.sv``
      - Review case B2
+   * - ``bdt_formal_b2_engine.sv``
+     - Review case B2 on the engine alone
    * - ``bdt_formal_latency.sv``
      - Latency harness on the request protocol
    * - ``bdt_formal_urgent.sv``
@@ -621,6 +625,10 @@ below.
        decisions cut free
      - 0 to 39
      - P5 with the invariants of Section 6
+   * - ``latency_bound_pdr``
+     - As ``latency_bound``
+     - 0 to 39
+     - As ``latency_bound``, with ``abc pdr``
    * - ``latency_zero``
      - ``bdt_formal_latency``, the zero-threshold case of Section 6
      - 0
@@ -1026,9 +1034,10 @@ The CI set holds the scan lemma tasks (``budget_prefix`` to
 ``latency_urgent``, ``b2_first`` and ``b2_last``, 51 tasks in all.
 The other engine step tasks of Section 4.2 run only in the full run. ``requests_open`` and
 ``requests_kept``,
-which take about 10 minutes each alone, the four cover tasks, ``b2_aging``
-and the failing ``latency_pair`` run only in the full run, and the
-undecided tasks are reported from the list.
+which take about 10 minutes each alone, the four cover tasks, ``b2_aging``,
+``b2_free`` (about 27 minutes), ``b2_protocol`` (about 75 seconds) and the
+failing ``latency_pair`` run only in the full run, and the undecided tasks
+are reported from the list.
 
 The CI set of 51 tasks was run whole in ``.ci/run`` on a clean clone, at
 eight jobs beside a synthesis run. All 51 passed, and the run took 661
@@ -1052,8 +1061,8 @@ runs of the round before. Tasks marked NOT RUN were not run in either.
 Their last results, from the round before, are PASS for
 ``requests_open`` (503 seconds), ``requests_kept`` (218) and the two cover
 tasks of the full harness, and a time-out after frame 50 for ``latency``.
-``b2_free`` was run outside ``run_formal.py`` with longer time-outs
-(Section 9). The rows of ``latency_pair`` and ``aging_limit`` are from runs
+The rows of ``b2_free``, ``b2_protocol`` and ``latency_bound_pdr`` are
+from the runs of this round given in Sections 6 and 7. The rows of ``latency_pair`` and ``aging_limit`` are from runs
 on the design with the shared scan module of the admission queue
 (``bdt_adm_scan``), and those of ``b2_aging`` and ``b2_cover`` from runs on
 the queue just before it. The engine step tasks are given with their runs in Section 4.2.
@@ -1357,6 +1366,12 @@ Seconds are the solver's wall-clock time on a shared machine.
      - unbounded (k = 2)
      - 1100
      - UNDECIDED, known (stopped), base case passed, induction step open
+   * - ``latency_bound_pdr``
+     - abc pdr
+     - unbounded
+     - 5101
+     - UNDECIDED, known (TIMEOUT), 8 of 57 assertions proved, the
+       others open at frame 34
    * - ``latency_zero``
      - abc bmc3
      - 58
@@ -1390,8 +1405,13 @@ Seconds are the solver's wall-clock time on a shared machine.
    * - ``b2_free``
      - abc bmc3
      - 61
-     - 0
-     - NOT RUN
+     - 1644
+     - PASS
+   * - ``b2_protocol``
+     - abc pdr
+     - unbounded
+     - 73
+     - PASS
    * - ``b2_cover``
      - smtbmc yices
      - 50
@@ -1660,69 +1680,251 @@ after 18 minutes with ``smtbmc yices``, and when the run was stopped about
 15 minutes later. An earlier run without the
 cut was open after 10 minutes at k = 2 (``smtbmc yices``) and after 16
 minutes at k = 3 (``smtbmc bitwuzla``). ``latency_protocol`` reached frame 9 with
-``abc pdr`` and was stopped after 17 minutes without a result. The restated class is therefore not proved.
+``abc pdr`` and was stopped after 17 minutes without a result.
+
+In this round the same top and script were run with ``abc pdr`` as task
+``latency_bound_pdr``, a method not tried on the restated class before.
+PDR takes the 57 assertions of the task one at a time in passes and gives
+each more time in the next pass. The table gives the runs of the restated
+class on this machine, two formal jobs at a time beside the other work of
+the machine, with seconds of wall-clock time.
+
+.. list-table:: Runs of the restated class
+   :header-rows: 1
+
+   * - Task
+     - Engine
+     - Seconds
+     - Result
+   * - ``latency_bound`` (round before)
+     - ``smtbmc yices``, k = 2
+     - 1100
+     - Stopped: base case passed, induction step open
+   * - ``latency_bound_pdr``
+     - ``abc pdr``
+     - 5101
+     - TIMEOUT: 8 of the 57 assertions proved (the order-copy and
+       one-urgent-module invariants of each domain), the other 49, P5
+       among them, open at frame 34
+
+PDR proved only the two invariants of each domain that need no timing
+argument, and none of those that tie the waiting times to the ages, the
+urgency register and the window history. The restated class is therefore
+not proved, and ``latency_protocol``, which proves the request protocol
+that both tasks assume, is undecided as well.
 
 7. Review case B2
 =================
 
 The shared-module case B2 of the design review has two domains of six
-entries, which ``FormalFloorplan`` does not hold, so ``bdt_formal_b2.sv``
-builds its own floorplan of 11 modules. Module R lies in domains 0 and 1,
+entries, which ``FormalFloorplan`` does not hold, so ``bdt_formal_pkg.sv``
+defines a floorplan of 11 modules for it. Module R lies in domains 0 and 1,
 five certain modules lie in domain 0 and five in domain 1, and domains 2 and
 3 are empty. Every candidate is enabled, and every weight and every normal
 and fallback budget of domains 0 and 1 equals one common level. All eleven
 modules demand from the first cycle after reset and are never idle, hinted
-or frozen. The harness asserts P5 and that the eleven requests are
-registered in the same cycle. R is module 0, at the head of both queues in
-identity order, or module 10, at their tail. The B2 tasks are listed below.
+or frozen. R is module 0, at the head of both queues in identity order, or
+module 10, at their tail. The B2 tasks are listed below.
 
 .. list-table:: B2 tasks
    :header-rows: 1
 
    * - Task
+     - Top
      - R
      - Queue order
      - Level
      - Aging threshold
    * - ``b2_first``
+     - ``bdt_formal_b2``
      - Module 0
      - Identity
      - 16
      - 16
    * - ``b2_last``
+     - ``bdt_formal_b2``
      - Module 10
      - Identity
      - 16
      - 16
    * - ``b2_aging``
+     - ``bdt_formal_b2``
      - Module 0
      - Identity
      - 16
      - Free
    * - ``b2_free``
+     - ``bdt_formal_b2_engine``
+     - Module 0
+     - Free
+     - Free
+     - Free
+   * - ``b2_protocol``
+     - ``bdt_formal_b2``
      - Module 0
      - Free
      - Free
      - Free
    * - ``b2_cover``
+     - ``bdt_formal_b2``
      - Module 0
      - Identity
      - 16
      - 16, cover of all eleven grants
 
+``bdt_formal_b2`` wires the engine and the availability interface as at
+the top level, ties the fallback and count inputs of ``bdt_formal_dut`` low
+and has no progressive row. Its tasks assert P5, that no request leaves the
+register without its grant, that every grant is an ON grant and that the
+eleven requests are registered in the same cycle. ``b2_protocol`` asserts
+the request protocol of Section 7.1 instead.
+
 The cover trace of ``b2_cover`` registers the eleven requests in cycle 2,
 grants one module of each domain every 8 cycles from cycle 3, grants R in
 cycle 27 and the last two modules in cycle 43. The longest wait is
-therefore 41 cycles, the figure of Section 7.12 for the best order, and the
-review's 81 cycles do not occur. ``b2_first``, ``b2_last`` and ``b2_aging``
-hold to depth 61. The B2 harness ties the fallback and count inputs of
-``bdt_formal_dut`` low and has no progressive row.
+therefore 41 cycles, the figure of Section 7.12 of the interface
+specification for the best order, and the review's 81 cycles do not
+occur. ``b2_first``, ``b2_last`` and ``b2_aging`` hold to depth 61.
 
-``b2_free`` was not run in this round. An earlier run was undecided
-(Section 9), so B2 with every order is decided by enumeration instead. With
-the inputs fixed as above, the case has no free input but its configuration,
-so one simulation per configuration, run until every module is granted,
-decides it without a bound on depth. Bench ``formal_b2``
+7.1 The case on the engine alone
+--------------------------------
+
+``b2_free`` runs on ``bdt_formal_b2_engine``, which holds the engine of the
+B2 floorplan under the configuration rules of ``bdt_formal_b2`` and drives
+its request and OFF inputs in place of the availability interface. Hint,
+freeze, fallback and the commit hold are tied low in both tops. With demand
+high and idle low, each module makes exactly one ON request, so the top
+drives the rules below, and ``b2_protocol`` proves each of them on
+``bdt_formal_b2`` with every queue order, the level, the aging threshold
+and the settle fields free.
+
+.. list-table:: Request protocol of case B2
+   :header-rows: 1
+
+   * - Rule driven by ``bdt_formal_b2_engine``
+     - Proved on ``bdt_formal_b2`` by
+   * - Every module holds an ON request in the request register from
+       cycle 2 until its grant, and its register entry is all zeros before
+       and afterwards
+     - ``b2_protocol``
+   * - Every module is OFF until its grant and not OFF afterwards
+     - ``b2_protocol``
+
+The engine of both tops is built with the same floorplan and reset
+configuration and takes the same configuration, so under these rules it
+sees the same inputs in every cycle in both. This step is argued from the
+two top files and is not checked by a tool. The assertions of the full
+harness carry over as follows. P5 and the ON direction of every grant are
+asserted by ``b2_free`` on the engine outputs. The eleven requests are
+registered in one cycle, and no request leaves the register without its
+grant, by the first rule.
+
+``b2_free`` also asserts the grant schedule of the case. Each grant closes
+its domains for a window, and domains 0 and 1 grant in the same cycles, so
+from the first grant in cycle 3 every window of 8 cycles grants exactly one
+module of each domain. The harness counts the modules of each domain
+granted up to the current cycle and asserts that the count is that of the
+slots begun, 1 in cycle 3, 2 in cycle 11 and 6 from cycle 43. The schedule
+holds for every order, level and threshold, although which module takes a
+slot depends on them. With it the run checks the case window by window,
+where without it the first frame in which a request can be late (frame 51)
+must decide every grant of the case at once.
+
+The requests are all registered in cycle 2, so a request that waits 48
+cycles is still open in cycle 50, and the schedule closes every request by
+cycle 43. No request is registered after its grant, by the first rule, so a
+run of depth 61, which checks cycles 0 to 59, covers every cycle of the
+case.
+
+The runs of the case are given below. They were made on this machine in
+``dv/formal``, two formal jobs at a time, with the other work of the
+machine running beside them. The runs marked ``run_formal.py`` were made
+with ``python3 dv/formal/run_formal.py -j 1 <task>`` on the tops as they
+stand, and the others with ``sby -f -d <folder> bdt_formal.sby <task>``.
+Seconds are wall-clock time.
+
+.. list-table:: Runs of case B2 with every order, level and threshold free
+   :header-rows: 1
+
+   * - Run
+     - Top
+     - Engine
+     - Seconds
+     - Result
+   * - ``b2_free`` in the round before, P5 only
+     - ``bdt_formal_b2``
+     - ``abc bmc3``, depth 61
+     - About 1860
+     - Stopped: frames 0 to 50 hold, frame 51 open after 21 minutes
+   * - ``b2_free`` in the round before, P5 only
+     - ``bdt_formal_b2``
+     - ``smtbmc bitwuzla``, depth 61
+     - About 180
+     - Stopped at step 14
+   * - ``b2_free`` without the schedule (first attempt)
+     - ``bdt_formal_b2_engine``
+     - ``abc bmc3``, depth 61
+     - 1201
+     - TIMEOUT: frames 0 to 50 hold after 62 seconds of solver time,
+       frame 51 open for the remaining 18 minutes
+   * - ``b2_free`` with the schedule (second attempt), on an earlier form
+       of the top that left the direction bit of an empty request entry
+       at ON
+     - ``bdt_formal_b2_engine``
+     - ``abc bmc3``, depth 61
+     - 2036
+     - PASS: 61 frames, 2004 seconds of solver time, the longest frame 36
+       (225 seconds), the frame of the fifth slot
+   * - ``b2_free`` with the schedule (second attempt), ``run_formal.py``
+     - ``bdt_formal_b2_engine``
+     - ``abc bmc3``, depth 61
+     - 1644
+     - PASS: 61 frames, 1615 seconds of solver time, the longest frame
+       36 (177 seconds)
+   * - ``b2_protocol``, earlier form on the valid and direction bits
+     - ``bdt_formal_b2``
+     - ``abc pdr``
+     - 82
+     - PASS
+   * - ``b2_protocol``, ``run_formal.py``
+     - ``bdt_formal_b2``
+     - ``abc pdr``
+     - 73
+     - PASS
+
+The engine alone is not much smaller than the full harness. Its AIGER
+model has 1,419 flip-flops and 43,318 AND gates, against 1,804 and 54,655
+for ``bdt_formal_b2`` as built for ``b2_protocol``, because the queues, the
+window units and the aging unit make up most of either. The schedule, not
+the smaller top, decided the case. Two further runs were made to choose
+the second attempt. With the level fixed at 16 and the orders and the
+threshold free, frame 51 without the schedule was still open after 4
+minutes when it was stopped. With every input fixed as in ``b2_first``,
+the schedule held to depth 61 in about 150 seconds.
+
+The harnesses were checked on copies, which were not kept. A copy of
+``b2_free`` with the bound set to 40 cycles failed in frame 43 with ``abc
+bmc3`` (about 140 seconds), so the assumptions of the top admit traces and
+the wait of 41 cycles is reached. A copy of the earlier ``b2_protocol``
+that expects the requests one cycle late failed at step 3 with ``smtbmc
+yices``.
+
+Case B2 is therefore decided formally for every queue order, level, aging
+threshold and settle field. ``b2_free`` holds to depth 61 on the engine
+alone, and ``b2_protocol`` proves without a bound the request protocol
+that it drives. In every configuration each domain grants one module in
+each of cycles 3, 11, 19, 27, 35 and 43, so every request is granted
+within 41 cycles of its registration, and the module or modules of the
+last slot wait exactly 41 cycles. The review's 81 cycles do not occur.
+
+7.2 Enumeration in simulation
+-----------------------------
+
+Before ``b2_free`` was decided, B2 with every order was decided by
+enumeration in simulation, which remains as a cross-check. With the inputs
+fixed as above, the case has no free input but its configuration, so one
+simulation per configuration, run until every module is granted, decides
+it without a bound on depth. Bench ``formal_b2``
 (``bdt_formal_b2_sim.sv``) drives ``bdt_formal_dut`` on the B2 floorplan and
 fails when a request waits past 48 cycles, when a request is lost, or when
 the eleven requests are not registered in one cycle. The enumeration rests on
@@ -1767,13 +1969,10 @@ domains, every threshold from 0 to 48 and every level from 1 to 31, and
 sample were run through ``python3 dv/run_tests.py --regression`` with that
 list, on the design with the shared scan module of the admission queue
 (``bdt_adm_scan``), and gave the same figures on the queue just before it.
-Each part takes about 15 minutes on a shared machine. As a check of the bench, a copy with
-the bound set to 40 failed all 50 configurations of a short sample; the copy
-was not kept.
-
-B2 is therefore decided for every order, level and threshold, on the
-reductions above, with no depth bound. The formal task ``b2_free`` itself
-stays undecided.
+Each part takes about 15 minutes on a shared machine. As a check of the
+bench, a copy with the bound set to 40 failed all 50 configurations of a
+short sample; the copy was not kept. These runs were not repeated in this
+round.
 
 8. Random simulation of the checker
 ===================================
@@ -1918,8 +2117,9 @@ The following is not proved, or is proved only in part.
   sub-entries with a reset count of 3; other wired counts, reset counts and
   several rows are not proved.
 * P5 over the restated class of Section 6 (*T* + 9 x *Q* <= 39) is not
-  proved: ``latency_bound`` is undecided and ``latency_protocol``, which
-  proves its assumptions, did not finish. No threshold was found for which
+  proved: ``latency_bound`` (k-induction) and ``latency_bound_pdr`` (PDR)
+  are undecided, and ``latency_protocol``, which proves their
+  assumptions, did not finish. No threshold was found for which
   every request of the wider class meets 48 cycles (Section 6).
 * P5 does not hold over the class of Section 7.12. The two-request case
   of Section 6 breaks it at an aging threshold of 39 (``latency_pair``,
@@ -1931,13 +2131,11 @@ The following is not proved, or is proved only in part.
   although the class of Section 7.12 includes the progressive row and the
   fallback budgets. A wider class cannot remove the counterexample.
 * B2 with every order, the level and the aging threshold free is decided
-  by enumeration in simulation (Section 7), which rests on four
-  reductions argued from the design. Levels other than 1 and orders with
-  the shared module elsewhere are only sampled at random, and thresholds
-  above 48 and settle fields other than 0 are not run. The formal task
-  ``b2_free`` is undecided: ``abc bmc3`` holds frames 0 to 50 and did not
-  finish frame 51 in a run of 31 minutes, and ``smtbmc bitwuzla`` reached
-  step 14 in 3 minutes and was stopped.
+  by ``b2_free`` on the engine alone, to depth 61, with the request
+  protocol that ``b2_protocol`` proves on the full B2 harness (Section 7).
+  That the engine takes the same inputs in both tops is argued from the
+  two top files. Only R at module 0 is run with every order free;
+  ``b2_last`` runs R at module 10 in identity order only.
 * The commit hold and the commit swap are tied off. Freeze and fallback are
   free inputs, not the droop loop itself, and the activity monitors are
   replaced by free demand, idle and hint.
