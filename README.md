@@ -75,8 +75,8 @@ The test command is:
 make lint elab test
 ```
 
-CI (`.ci/run`) starts `make formal-ci` in the background with half the
-cores and a budget of 40 minutes, runs `make lint elab` and
+CI (`.ci/run`) starts `make formal-ci` in the background with three quarters of the
+cores and a budget of 50 minutes, runs `make lint elab` and
 `make test COVERAGE=1`, and then `make mutants` with `make coverage` beside
 it. A failed stage does not stop the others, and the run fails at the end if
 any stage failed. The output of a background stage is printed when it ends,
@@ -298,9 +298,7 @@ Each line is a known issue of the design as it stands, with its reason.
   the tables of the formal verification document (Section 4.2), not by a
   tool. The task that carries the scan lemma to the queue's accept port
   (`budget_ports_scan`) reads the next accept vector inside the scan by
-  name. The engine lemmas that take more than about a minute (window, the
-  room halves of the fit lemma, grant, budget and the port scan task) run
-  in `make formal` only, not in CI.
+  name.
 - The equivalence of the rebuilt queue with the per-entry trees it
   replaced is undecided (formal verification document, the section on the
   equivalence check). Behaviour is shown instead by the unchanged
