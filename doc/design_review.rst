@@ -118,8 +118,9 @@ The table lists the findings of the first review.
      - Certain entries are scanned before shared entries, ages tie-break by
        module number, and the specification derives the bound
        (Sections 7.4, 7.9 and 7.12).
-     - adm_b2 / b2_shared; top_b2 / b2_shared_latency; formal trace check
-       (make formal)
+     - adm_b2 / b2_shared; top_b2 / b2_shared_latency; make formal
+       (b2_first, b2_last, and b2_free with every queue order, level and
+       aging threshold free)
    * - B3
      - A proof of depth 60 from reset sees only the default configuration,
        because programming another one over APB takes about 18 cycles.

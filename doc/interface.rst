@@ -825,7 +825,10 @@ verification document, Section 9).
 
 The review's shared-module case B2 has two domains of six entries with every
 weight at its budgets and needs at least 41 cycles in the best order,
-because each domain admits one weight per window.
+because each domain admits one weight per window. The engine grants every
+request of the case within those 41 cycles in every queue order, at every
+level and aging threshold, with the shared module numbered first (formal
+verification document, Section 7).
 
 8. Preemptive wake path
 =======================
