@@ -187,8 +187,8 @@ domain.
 | No clock or sub-clock enable rises without a grant of that step | proved, unbounded, on the availability interface with every input free (`edges_avail`, with the grant rules of `requests_grant` and the count range of `count_range`) |
 | Available never high while a sub-clock is off or the clock is settling | proved, unbounded |
 | No request or step lost or granted twice, reversals included | proved, unbounded, in three tasks |
-| Every request granted within 48 cycles, depth 60 | fails for the class as first stated: `latency_pair` finds a wait of more than 48 cycles at aging threshold 39; for the class restated per request, `latency_urgent` (the urgent scan lemma) is proved, and `latency_bound` (k-induction with wait counters) and `latency_protocol` are undecided |
-| Review case B2 | passes at depth 61 in the identity order, first and last shared position and aging; every queue order, level and threshold checked by enumeration in simulation (705,600 configurations, worst 41 cycles, bench formal_b2), the free formal task undecided |
+| Every request granted within 48 cycles, depth 60 | fails for the class as first stated: `latency_pair` finds a wait of more than 48 cycles at aging threshold 39; for the class restated per request, `latency_urgent` (the urgent scan lemma) is proved, and `latency_bound` (k-induction with wait counters), `latency_bound_pdr` (the same harness under abc pdr) and `latency_protocol` are undecided |
+| Review case B2 | passes at depth 61: with the shared module first and every queue order, level and aging threshold free, on the engine driven by the request protocol of the case, with every request granted within 41 cycles (`b2_free`, the protocol proved on the full harness by `b2_protocol`); in the identity order with the shared module first or last (`b2_first`, `b2_last`); also by enumeration in simulation (705,600 configurations, worst 41 cycles, bench formal_b2) |
 
 The power-virus trace (`dv/tests/cases/power_virus_access.hex`) demands and
 releases all 64 modules together, with hints in the full build. The bench
@@ -288,11 +288,13 @@ Each line is a known issue of the design as it stands, with its reason.
   themselves bound the rate, so this is a limit of the budget rule rather
   than of the aging logic. The interface specification (Section 7.12)
   restates the class per request as *T* + 9 x *Q* <= 39. Its proof is open
-  after two attempts with each of two methods: BMC of the whole harness,
-  and k-induction of a reduced harness with wait counters tied to the ages,
-  the urgency register and the window history (`latency_bound`, base case
-  passed, induction step open at its time-out; `latency_protocol` reached
-  frame 9 under abc pdr).
+  after BMC of the whole harness, k-induction of a reduced harness with
+  wait counters tied to the ages, the urgency register and the window
+  history (`latency_bound`, base case passed, induction step open at its
+  time-out), and abc pdr on the same reduced harness (`latency_bound_pdr`,
+  8 of 57 assertions proved and the rest open at frame 34 after 85
+  minutes); `latency_protocol`, which proves the request protocol that
+  reduced harness assumes, reached frame 9 under abc pdr.
 - The budget property is proved at the formal size of 4 domains and 6
   entries only, and the chain of lemma assumptions was checked by reading
   the tables of the formal verification document (Section 4.2), not by a
@@ -315,9 +317,12 @@ Each line is a known issue of the design as it stands, with its reason.
   cover the effective pair. The tests of review cases R2 and R6 check the
   charges through the telemetry ramps and the commit results, and do not
   read the effective-pair registers.
-- Review case B2 with every queue order, level and threshold is checked by
-  enumeration in simulation, which rests on four reductions that are
-  argued and not proved (formal verification document, Section 7).
+- Review case B2 with every queue order, level and threshold free is
+  proved on the admission engine driven by the request protocol of the
+  case. That the engine sees the same inputs there as in the full harness
+  is argued from the two harness files, not checked by a tool, and only
+  the shared module numbered first is run with every order free
+  (formal verification document, Section 7).
 - Telemetry saturation is tested only in the unit bench of the telemetry
   counters, built with 6-bit counters (`COUNT_WIDTH`), because a 32-bit
   counter needs about 2^32 cycles. The top-level tests never saturate a
