@@ -30,6 +30,7 @@ bdt_formal_b2.sv
 bdt_formal_engine.sv
 bdt_formal_queue_port.sv
 bdt_formal_gates.sv
+bdt_formal_scan_check.sv
 bdt_formal_queue.sv
 bdt_formal_avail.sv
 bdt_formal_regs.sv

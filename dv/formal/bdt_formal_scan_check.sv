@@ -8,7 +8,10 @@ module bdt_formal_scan_check
   import bdt_pkg::*;
 #(
   parameter int unsigned NUM_ENTRIES = FormalEntries,
-  parameter int unsigned SCAN_SLOTS  = 2 * NUM_ENTRIES
+  parameter int unsigned SCAN_SLOTS  = 2 * NUM_ENTRIES,
+  parameter int unsigned CHECK       = 12,
+  parameter int unsigned SLOT        = 0,
+  parameter int unsigned CASE        = 4
 ) (
   input  logic                                                clk_i,
   input  logic                                                rst_ni,
@@ -67,8 +70,7 @@ module bdt_formal_scan_check
   // Queue views
   // ==========================================================================
 
-  // The names of the harness of the scan lemmas, so that the lemma text
-  // below reads as it does there
+  // Port values under the names used by the rules below
   entry_id_t   [NumEntries-1:0]      order_q;
   entry_id_t   [1:0]                 head_q;
   entry_id_t   [1:0]                 head_d;
@@ -551,14 +553,53 @@ module bdt_formal_scan_check
     end
   end
 
+
   // ==========================================================================
-  // Lemmas (tasks budget_prefix to budget_scan_urgent, budget_rotation)
+  // Lemmas
   // ==========================================================================
+
+  // CHECK selects the lemma of a task:
+  //   0   prefix networks: each carry-save pair sums to the running sum of
+  //       its slot values
+  //   1   certain total and step trees equal plain sums
+  //   2   gather: slot s of a group holds the entry at position head + s,
+  //       each entry sits in one slot of each group, slot values and
+  //       pending bits are those of that entry
+  //   3   rooms: the per-cycle rooms and the pair sums of the window and
+  //       shared rooms are the rules' rooms with their folded constants
+  //   4   check of scan slot SLOT is the rules' check of its U and L, from
+  //       the prefix and, in the shared group, the certain total T
+  //   5   urgent check is the rules' check of the urgent entry
+  //   6   first failure and scatter: the queue accepts the pending entries
+  //       visited before the first failing visited entry
+  //   7   head rule, and the rotated order of the next cycle
+  //   8   masked sums of scan slot SLOT: the sums of the group's entries
+  //       visited up to the slot, in entry order, equal the running sums
+  //   9   scan lemma: what the queue accepts fits the set in use, in case
+  //       CASE (first failure certain, shared, none, urgent; 4 for all)
+  //   10  rotation: from reset the heads stay positions and slot_entry_q
+  //       holds the order copy read from each head
+  //   11  slot sums: the prefix pairs of each slot sum to the running sums
+  //       of the rules
+  //   12  every lemma, asserted concurrently (simulation)
+  localparam int unsigned CheckPrefix   = 0;
+  localparam int unsigned CheckTrees    = 1;
+  localparam int unsigned CheckGather   = 2;
+  localparam int unsigned CheckRooms    = 3;
+  localparam int unsigned CheckSlot     = 4;
+  localparam int unsigned CheckUrgent   = 5;
+  localparam int unsigned CheckFirst    = 6;
+  localparam int unsigned CheckHead     = 7;
+  localparam int unsigned CheckMasked   = 8;
+  localparam int unsigned CheckScan     = 9;
+  localparam int unsigned CheckRotation = 10;
+  localparam int unsigned CheckSums     = 11;
+  localparam int unsigned CheckAll      = 12;
 
   // The side conditions on the queue inputs (the ranges of the extrema and
   // the step, at most one urgent entry) are the antecedent of the lemmas
-  // that the harness states under them. They are asserted on the engine in
-  // the engine checker, and those on the queue registers here.
+  // that the simulation asserts under them. The engine checker asserts them
+  // on the engine.
   logic scan_fits;
   logic ranged;
 
@@ -566,37 +607,104 @@ module bdt_formal_scan_check
                   || fits(upper_accepted, lower_accepted);
   assign ranged    = in_range && urgent_one;
 
-  `BDT_ASSERT(a_scan_order, order_ok)
-  `BDT_ASSERT(a_scan_heads, heads_ok)
-  `BDT_ASSERT(a_scan_rotated, slot_entry_ok)
-  `BDT_ASSERT(a_scan_prefix, prefix_ok)
-  `BDT_ASSERT(a_scan_trees, trees_ok)
-  `BDT_ASSERT(a_scan_gather, gather_ok)
-  `BDT_ASSERT(a_scan_sums, sums_ok)
-  `BDT_ASSERT(a_scan_rooms, in_range |-> rooms_ok)
-  `BDT_ASSERT(a_scan_checks, in_range |-> check_ok == '1)
-  `BDT_ASSERT(a_scan_urgent_check, in_range && urgent_one |-> urgent_ok)
-  `BDT_ASSERT(a_scan_first, first_ok)
-  `BDT_ASSERT(a_scan_head_rule, head_d == head_rule)
-  `BDT_ASSERT(a_scan_heads_next, heads_next_ok)
-  `BDT_ASSERT(a_scan_rotated_next, slot_entry_next_ok)
-  `BDT_ASSERT(a_scan_masked, masked_ok == '1)
-  `BDT_ASSERT(a_scan_fits, scan_fits)
+  // Every lemma at once, for simulation
+  if (CHECK == CheckAll) begin : gen_all
+    `BDT_ASSERT(a_scan_order, order_ok)
+    `BDT_ASSERT(a_scan_heads, heads_ok)
+    `BDT_ASSERT(a_scan_rotated, slot_entry_ok)
+    `BDT_ASSERT(a_scan_prefix, prefix_ok)
+    `BDT_ASSERT(a_scan_trees, trees_ok)
+    `BDT_ASSERT(a_scan_gather, gather_ok)
+    `BDT_ASSERT(a_scan_sums, sums_ok)
+    `BDT_ASSERT(a_scan_rooms, in_range |-> rooms_ok)
+    `BDT_ASSERT(a_scan_checks, in_range |-> check_ok == '1)
+    `BDT_ASSERT(a_scan_urgent_check, in_range && urgent_one |-> urgent_ok)
+    `BDT_ASSERT(a_scan_first, first_ok)
+    `BDT_ASSERT(a_scan_head_rule, head_d == head_rule)
+    `BDT_ASSERT(a_scan_heads_next, heads_next_ok)
+    `BDT_ASSERT(a_scan_rotated_next, slot_entry_next_ok)
+    `BDT_ASSERT(a_scan_masked, masked_ok == '1)
+    `BDT_ASSERT(a_scan_fits, scan_fits)
 
-  // ==========================================================================
-  // Traffic
-  // ==========================================================================
+    // Cycles in which the scan stopped at a failing entry with an entry
+    // accepted before it
+    int unsigned stopped_scans;
 
-  // Cycles in which the scan stopped at a failing entry with an entry
-  // accepted before it
-  int unsigned stopped_scans;
+    always @(posedge clk_i) begin
+      if (rst_ni && ranged && !urgent && failing != '0 && accept_scan != '0) begin
+        stopped_scans <= stopped_scans + 1;
+      end
+    end
 
-  always @(posedge clk_i) begin
-    if (rst_ni && ranged && !urgent && failing != '0 && accept_scan != '0) begin
-      stopped_scans <= stopped_scans + 1;
+    initial stopped_scans = 0;
+  end else begin : gen_task
+    // Lemma CHECK of a task, asserted under the others. The rotation lemma starts from a reset; every other lemma holds in any
+    // state.
+    logic first_q = 1'b1;
+
+    always @(posedge clk_i) first_q <= 1'b0;
+
+    always_comb begin
+      if (CHECK == CheckRotation && first_q) assume (!rst_ni);
+    end
+
+    always @(posedge clk_i) begin
+      // Side conditions: the order copy is a permutation (budget_order), and
+      // the heads and the rotated order hold (budget_rotation, which proves
+      // them)
+      assume (order_ok);
+      if (CHECK != CheckRotation) begin
+        assume (heads_ok);
+        assume (slot_entry_ok);
+      end
+
+      // Assumed lemmas, each proved by its own task
+      if (CHECK == CheckRooms || CHECK == CheckSlot || CHECK == CheckUrgent
+          || CHECK == CheckScan) begin
+        assume (in_range);
+        assume (trees_ok);
+      end
+      if (CHECK == CheckSlot || CHECK == CheckUrgent) begin
+        assume (rooms_ok);
+      end
+      if (CHECK == CheckSlot) assume (sums_ok);
+      if (CHECK == CheckSums) begin
+        assume (prefix_ok);
+        assume (gather_ok);
+      end
+      if (CHECK == CheckMasked && SLOT % NumEntries != 0) assume (masked_ok[SLOT-1]);
+      if (CHECK == CheckScan) begin
+        assume (check_ok == '1);
+        assume (!urgent_one || urgent_ok);
+        assume (first_ok);
+        assume (masked_ok == '1);
+      end
+      if (CHECK == CheckRotation && rst_ni) begin
+        assume (!heads_ok || !slot_entry_ok || (heads_next_ok && slot_entry_next_ok));
+      end
+
+      if (CHECK == CheckPrefix) assert (prefix_ok);
+      if (CHECK == CheckTrees) assert (trees_ok);
+      if (CHECK == CheckGather) assert (gather_ok);
+      if (CHECK == CheckRooms) assert (rooms_ok);
+      if (CHECK == CheckSlot) assert (check_ok[SLOT]);
+      if (CHECK == CheckUrgent) assert (!urgent_one || urgent_ok);
+      if (CHECK == CheckFirst) assert (first_ok);
+      if (CHECK == CheckHead) begin
+        assert (head_d == head_rule);
+        assert (heads_next_ok);
+        assert (slot_entry_next_ok);
+      end
+      if (CHECK == CheckMasked) assert (masked_ok[SLOT]);
+      if (CHECK == CheckScan && (CASE == 4 || scan_case[CASE])) begin
+        assert (scan_fits);
+      end
+      if (CHECK == CheckRotation) begin
+        assert (heads_ok);
+        assert (slot_entry_ok);
+      end
+      if (CHECK == CheckSums) assert (sums_ok);
     end
   end
-
-  initial stopped_scans = 0;
 
 endmodule

@@ -318,7 +318,7 @@ module bdt_formal_sim;
     assign deep_extrema[d]  = u_engine_check.deep_extrema;
     assign fit_cycles[d]    = u_engine_check.fit_cycles;
     assign bypass_cycles[d] = u_engine_check.bypass_cycles;
-    assign stopped_scans[d] = u_dut.u_admission.gen_domain[d].u_queue.u_scan_check.stopped_scans;
+    assign stopped_scans[d] = u_dut.u_admission.gen_domain[d].u_queue.u_scan_check.gen_all.stopped_scans;
   end
 
   bdt_formal_protocol_check #(
