@@ -96,6 +96,9 @@ The files below are all in ``dv/formal``.
      - Queue harness for the port contract
    * - ``bdt_formal_queue.sv``
      - Queue harness for the scan lemmas
+   * - ``bdt_formal_scan_check.sv``
+     - Rule models and scan lemmas of one queue, for the harness and the
+       bench
    * - ``bdt_formal_gates.sv``
      - Availability harness with its induction invariants
    * - ``bdt_formal_avail.sv``
@@ -1941,8 +1944,13 @@ membership, commit rules and request shadow of the harnesses
 and ``bdt_formal_shadow``) are instantiated as they are. Every other
 harness top holds its own copy of the unit it checks, so its properties are
 restated in the checkers below, and a change to a harness property must be
-made in its checker as well. The checkers read the internal names that the
-engine, queue, urgent and gate harnesses read.
+made in its checker as well. The scan lemmas are the exception. The queue
+harness instantiates ``bdt_formal_scan_check`` with the lemma of its task
+selected (parameter ``CHECK``), which the checker asserts while it assumes
+the others, and the bench binds the same module with every lemma asserted.
+The rule models and the lemmas of the scan are therefore written once. The
+checkers read the internal names that the engine, queue, urgent and gate
+harnesses read.
 
 The table lists the checkers.
 
@@ -1959,7 +1967,8 @@ The table lists the checkers.
      - Bound into every ``bdt_adm_queue``
      - Port contract and urgent scan lemma
    * - ``bdt_formal_scan_check.sv``
-     - Bound into every ``bdt_adm_queue``
+     - Bound into every ``bdt_adm_queue``, and instantiated by the queue
+       harness with one lemma selected
      - Scan lemmas, on the scan signals of the queue
    * - ``bdt_formal_engine_check.sv``
      - One per domain, each with a ``bdt_formal_window`` of its own
