@@ -285,6 +285,7 @@ bdt_formal_window.sv
 bdt_formal_harness.sv
 bdt_formal_b2.sv
 bdt_formal_engine.sv
+bdt_formal_queue_check.sv
 bdt_formal_queue_port.sv
 bdt_formal_gates.sv
 bdt_formal_scan_check.sv

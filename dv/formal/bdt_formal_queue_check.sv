@@ -7,7 +7,8 @@
 module bdt_formal_queue_check
   import bdt_pkg::*;
 #(
-  parameter int unsigned NUM_ENTRIES = FormalEntries
+  parameter int unsigned NUM_ENTRIES = FormalEntries,
+  parameter int unsigned CHECK       = 0
 ) (
   input  logic                                     clk_i,
   input  logic                                     rst_ni,
@@ -87,18 +88,53 @@ module bdt_formal_queue_check
     end
   end
 
-  `BDT_ASSERT(a_port_accept_allowed, (accept_i & ~allowed_q) == '0)
-  `BDT_ASSERT(a_port_bypass_accepted, (bypass_q & ~accept_i) == '0)
-  `BDT_ASSERT(a_port_requested, requested_i == (requesting != '0))
-  `BDT_ASSERT(a_port_accepted, accepted_i == (accept_i != '0))
-  `BDT_ASSERT(a_port_urgent, queue_urgent_i == ((candidate_i & urgent_i) != '0))
-  `BDT_ASSERT(a_port_step_pair, step_pair_i[0] + step_pair_i[1] == step_i)
-  `BDT_ASSERT(a_port_step, step_i == step_plain)
-  `BDT_ASSERT(a_port_step_range, step_i <= sum_t'(StepMax) && step_i >= -sum_t'(StepMax))
+  // CHECK selects what is checked:
+  //   0   every item, asserted concurrently (simulation)
+  //   1   contract items as task budget_ports proves them, from the second
+  //       cycle on
+  //   2   nothing; the port harness reads the registers above
+  localparam int unsigned CheckAll      = 0;
+  localparam int unsigned CheckContract = 1;
 
-  // The queue's own registered directions are those kept above, which the
-  // scan lemma at the ports reads (task budget_ports_scan)
-  `BDT_ASSERT(a_port_accept_dir, accept_dir_copy_i == dir_q)
+  logic [7:0] contract;
+
+  assign contract[0] = (accept_i & ~allowed_q) == '0;
+  assign contract[1] = (bypass_q & ~accept_i) == '0;
+  assign contract[2] = requested_i == (requesting != '0);
+  assign contract[3] = accepted_i == (accept_i != '0);
+  assign contract[4] = queue_urgent_i == ((candidate_i & urgent_i) != '0);
+  assign contract[5] = step_pair_i[0] + step_pair_i[1] == step_i;
+  assign contract[6] = step_i == step_plain;
+  assign contract[7] = step_i <= sum_t'(StepMax) && step_i >= -sum_t'(StepMax);
+
+  if (CHECK == CheckContract) begin : gen_contract
+    // The harness starts the queue from a reset and checks from the cycle
+    // after it.
+    logic first_q = 1'b1;
+
+    always @(posedge clk_i) first_q <= 1'b0;
+
+    always_comb begin
+      if (!first_q) begin
+        for (int unsigned i = 0; i < 8; i++) assert (contract[i]);
+      end
+    end
+  end
+
+  if (CHECK == CheckAll) begin : gen_all
+    `BDT_ASSERT(a_port_accept_allowed, contract[0])
+    `BDT_ASSERT(a_port_bypass_accepted, contract[1])
+    `BDT_ASSERT(a_port_requested, contract[2])
+    `BDT_ASSERT(a_port_accepted, contract[3])
+    `BDT_ASSERT(a_port_urgent, contract[4])
+    `BDT_ASSERT(a_port_step_pair, contract[5])
+    `BDT_ASSERT(a_port_step, contract[6])
+    `BDT_ASSERT(a_port_step_range, contract[7])
+
+    // The queue's own registered directions are those kept above, which the
+    // scan lemma at the ports reads (task budget_ports_scan)
+    `BDT_ASSERT(a_port_accept_dir, accept_dir_copy_i == dir_q)
+  end
 
   // ==========================================================================
   // Urgent scan lemma (task latency_urgent)

@@ -25,7 +25,6 @@ module bdt_formal_queue_port
 );
 
   localparam int unsigned NumEntries = FormalEntries;
-  localparam int unsigned StepMax    = NumEntries * ((1 << WeightWidth) - 1);
 
   // ==========================================================================
   // Queue
@@ -68,7 +67,7 @@ module bdt_formal_queue_port
   );
 
   // ==========================================================================
-  // Inputs of the cycle before
+  // Reset
   // ==========================================================================
 
   // The queue starts from a reset; from then on every register it holds is
@@ -81,64 +80,50 @@ module bdt_formal_queue_port
     if (first_q) assume (!rst_ni);
   end
 
-  logic [NumEntries-1:0] requesting;
-  logic [NumEntries-1:0] pending;
-
-  always_comb begin
-    for (int unsigned e = 0; e < NumEntries; e++) begin
-      requesting[e] = candidate_i[e] && req_i[e].valid;
-      pending[e]    = requesting[e] && !in_flight_i[e];
-    end
-  end
-
-  logic [NumEntries-1:0] allowed_q;
-  logic [NumEntries-1:0] bypass_q;
-  dir_e [NumEntries-1:0] dir_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      allowed_q <= '0;
-      bypass_q  <= '0;
-      dir_q     <= {NumEntries{DirOff}};
-    end else begin
-      allowed_q <= pending | bypass_i;
-      bypass_q  <= bypass_i;
-      for (int unsigned e = 0; e < NumEntries; e++) begin
-        dir_q[e] <= bypass_i[e] ? DirOn : req_i[e].dir;
-      end
-    end
-  end
-
   // ==========================================================================
   // Contract
   // ==========================================================================
 
-  // Signed sum of the granted weights, each in the direction it was accepted
-  sum_t step_plain;
+  bdt_formal_queue_check #(
+    .NUM_ENTRIES (NumEntries),
+    .CHECK       ((SCAN == 0) ? 1 : 2)
+  ) u_contract (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cfg_i             (cfg_i),
+    .candidate_i       (candidate_i),
+    .req_i             (req_i),
+    .in_flight_i       (in_flight_i),
+    .shared_i          (shared_i),
+    .urgent_i          (urgent_i),
+    .frozen_i          (frozen_i),
+    .hold_i            (hold_i),
+    .max_suffix_i      (max_suffix_i),
+    .min_suffix_i      (min_suffix_i),
+    .granted_i         (granted_i),
+    .bypass_i          (bypass_i),
+    .accept_i          (accept),
+    .step_pair_i       (step_pair),
+    .step_i            (step),
+    .queue_urgent_i    (urgent),
+    .requested_i       (requested),
+    .accepted_i        (accepted),
+    .accept_next_i     (u_queue.accept_d),
+    .order_copy_i      (u_queue.order_q),
+    .shared_copy_i     (u_queue.shared_q),
+    .candidate_copy_i  (u_queue.candidate_q),
+    .accept_dir_copy_i (u_queue.accept_dir_q)
+  );
 
-  always_comb begin
-    sum_t weight;
-    step_plain = '0;
-    for (int unsigned e = 0; e < NumEntries; e++) begin
-      weight     = sum_t'(cfg_i.entry[e].weight);
-      step_plain = step_plain + (!granted_i[e]      ? '0
-                                : dir_q[e] == DirOn ? weight
-                                :                     -weight);
-    end
-  end
+  // Bypass and directions of the cycle before and the signed step, kept by
+  // the checker
+  logic [NumEntries-1:0] bypass_q;
+  dir_e [NumEntries-1:0] dir_q;
+  sum_t                  step_plain;
 
-  always_comb begin
-    if (!first_q && SCAN == 0) begin
-      assert ((accept & ~allowed_q) == '0);
-      assert ((bypass_q & ~accept) == '0);
-      assert (requested == (requesting != '0));
-      assert (accepted == (accept != '0));
-      assert (urgent == ((candidate_i & urgent_i) != '0));
-      assert (step_pair[0] + step_pair[1] == step);
-      assert (step == step_plain);
-      assert (step <= sum_t'(StepMax) && step >= -sum_t'(StepMax));
-    end
-  end
+  assign bypass_q   = u_contract.bypass_q;
+  assign dir_q      = u_contract.dir_q;
+  assign step_plain = u_contract.step_plain;
 
   // ==========================================================================
   // Scan lemma at the ports
