@@ -94,6 +94,9 @@ The files below are all in ``dv/formal``.
      - Engine harness and budget lemmas
    * - ``bdt_formal_queue_port.sv``
      - Queue harness for the port contract
+   * - ``bdt_formal_queue_check.sv``
+     - Port contract of one queue, for the harness and the bench, and the
+       urgent scan lemma of the bench
    * - ``bdt_formal_queue.sv``
      - Queue harness for the scan lemmas
    * - ``bdt_formal_scan_check.sv``
@@ -1944,11 +1947,14 @@ membership, commit rules and request shadow of the harnesses
 and ``bdt_formal_shadow``) are instantiated as they are. Every other
 harness top holds its own copy of the unit it checks, so its properties are
 restated in the checkers below, and a change to a harness property must be
-made in its checker as well. The scan lemmas are the exception. The queue
-harness instantiates ``bdt_formal_scan_check`` with the lemma of its task
-selected (parameter ``CHECK``), which the checker asserts while it assumes
-the others, and the bench binds the same module with every lemma asserted.
-The rule models and the lemmas of the scan are therefore written once. The
+made in its checker as well. The scan lemmas and the port contract are the
+exceptions. The queue harness instantiates ``bdt_formal_scan_check`` with
+the lemma of its task selected (parameter ``CHECK``), which the checker
+asserts while it assumes the others, and the bench binds the same module
+with every lemma asserted. The port harness instantiates
+``bdt_formal_queue_check`` in the same way for the contract items of
+``budget_ports``. The rule models and these lemmas are therefore written
+once. The
 checkers read the internal names that the engine, queue, urgent and gate
 harnesses read.
 
@@ -1964,7 +1970,8 @@ The table lists the checkers.
      - Bound into the bench
      - P1 to P6 at the ports of ``bdt_formal_dut``
    * - ``bdt_formal_queue_check.sv``
-     - Bound into every ``bdt_adm_queue``
+     - Bound into every ``bdt_adm_queue``, and instantiated by the port
+       harness for its contract items
      - Port contract and urgent scan lemma
    * - ``bdt_formal_scan_check.sv``
      - Bound into every ``bdt_adm_queue``, and instantiated by the queue
