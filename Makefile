@@ -92,13 +92,12 @@ coverage:
 # Formal
 # ============================================================================
 
-# Every SymbiYosys task, two at a time with a 20-minute time-out each. The
-# table goes to build/formal/results.txt. The CI set of dv/formal/ci.list
-# must finish within FORMAL_BUDGET seconds, which alone on the machine needs
-# four jobs, and writes build/formal/results_ci.txt. .ci/run runs the set
-# beside the other stages with a longer budget.
-FORMAL_JOBS   ?= 2
-FORMAL_BUDGET ?= 840
+# Every SymbiYosys task, FORMAL_JOBS at a time with the time-out of its
+# .sby line. The table goes to build/formal/results.txt. The CI set of
+# dv/formal/ci.list must finish within FORMAL_BUDGET seconds and writes
+# build/formal/results_ci.txt; it holds about 90 minutes of summed task time.
+FORMAL_JOBS   ?= 4
+FORMAL_BUDGET ?= 3000
 
 formal:
 	python3 dv/formal/run_formal.py -j $(FORMAL_JOBS)

@@ -499,6 +499,13 @@ sums that the scan lemmas prove for the new queue, was open after 10
 minutes for entry 0 and after 10 minutes for entries 1 and 2, and was not
 run for entries 3 to 5. This miter left the equivalence open as well.
 
+When the full adder and the 4:2 compressor of the scan, the prefix networks
+and the carry-save trees were moved into one pair of package functions, the
+queue of twelve entries was checked against the queue before the move with
+the ``adm_queue`` configuration of the mutant runner (``eqy``, one
+combinational check per register, the tree before the move as gold). All
+partitions were proved equal in 1,053 seconds at three jobs.
+
 Each cycle of the check is a combinational equivalence between sums taken
 per entry in entry order and carry-save prefix sums in scan order under a
 symbolic order, which the solvers do not prove whole (see above). The scan
@@ -1127,14 +1134,16 @@ limits given in Section 9, and no task of P1 is open.
 ===================
 
 ``make formal`` runs every task of ``bdt_formal.sby`` through
-``run_formal.py``, each with the time-out of 20 minutes set in the ``.sby``
-file. ``make formal-ci`` runs the CI set: the tasks that
-``dv/formal/ci.list`` marks ``ci``, longest first, within a budget for the
-whole run of ``FORMAL_BUDGET`` seconds (840 by default). A task still
-running at the end of the budget is stopped and counts as undecided, and a
-run that ends past its budget fails. ``FORMAL_JOBS`` sets the number of
-tasks run at once for both targets (2 by default). CI runs the set with
-four jobs (``make formal-ci FORMAL_JOBS=4``), one per core.
+``run_formal.py``, each with the time-out set in the ``.sby`` file (20
+minutes unless the task's own line gives another). ``make formal-ci`` runs
+the CI set: the tasks that ``dv/formal/ci.list`` marks ``ci``, longest
+first, within a budget for the whole run of ``FORMAL_BUDGET`` seconds
+(3000 by default). A task still running at the end of the budget is
+stopped and counts as undecided, and a run that ends past its budget fails.
+``FORMAL_JOBS`` sets the number of tasks run at once for both targets (4 by
+default). ``.ci/run`` starts the CI set at the beginning of the run, beside
+the other stages, with three jobs in four cores (six on the 8-core
+machine) and a budget of 3,000 seconds.
 
 A bounded task of depth *N* checks the assertions in cycles 0 to *N* - 2,
 because the solver samples a clocked assertion one step late, so the
@@ -1179,49 +1188,45 @@ decided task it leaves to the full run, with the reason from ``ci.list``.
 missing from ``ci.list`` or a listed task does not exist.
 
 The CI set holds the scan lemma tasks (``budget_prefix`` to
-``budget_scan_urgent``, 37 tasks), ``budget_ports``, ``budget_order``,
-``budget_fit_cover_0`` to ``budget_fit_cover_3``, ``budget_fit_0`` to
-``budget_fit_3``, ``budget``,
+``budget_scan_urgent``, 37 tasks), every task of the budget proof of
+Section 4.2 (``budget_ports``, ``budget_ports_scan``, ``budget_order``, and
+the window, fit, grant and engine tasks of each domain), ``budget``,
 ``requests_grant``, ``available``, ``edges_avail``, ``edges_free``,
 ``edges_cover``, ``count_range``, ``step``, ``latency_case``,
-``latency_urgent``, ``b2_first`` and ``b2_last``, 59 tasks in all.
-The other engine step tasks of Section 4.2 run only in the full run. ``requests_open`` and
-``requests_kept``,
-which take about 10 minutes each alone, the four cover tasks, ``b2_aging``,
-``b2_free`` (about 27 minutes), ``b2_protocol`` (about 75 seconds) and the
-failing ``latency_pair`` run only in the full run, and the undecided tasks
-are reported from the list.
+``latency_urgent``, ``b2_first``, ``b2_last`` and ``b2_protocol``, 81 tasks
+in all. ``requests_open`` and ``requests_kept``, which take about 10
+minutes each alone, the four cover tasks, ``b2_aging``, ``b2_free`` (about
+27 minutes) and the failing ``latency_pair`` run only in the full run, and
+the undecided tasks are reported from the list.
 
-The CI set of 51 tasks was run whole in ``.ci/run`` on a clean clone, at
-eight jobs beside a synthesis run. All 51 passed, and the run took 661
-seconds against its budget of 840. The eight cover and fit tasks of the
-engine step, 12 to 33 seconds each alone (Section 4.2), joined the set
-after that run, and the set has not been run whole with them. An earlier run of the 49 tasks before
-``budget_ports`` and ``latency_urgent``, through ``make formal-ci
-FORMAL_JOBS=4`` on a machine shared with other work (load average 5 to 18
-on 8 cores during the run), passed in 471 seconds. The scan lemma tasks took 3 to 234
-seconds each, the longest being ``budget_scan_shared`` (234), and the
-longest tasks of the set were ``b2_last`` (227) and ``b2_first`` (220).
-Two runs before it failed. In the first, with nothing cut in the slot
-checks, the shared slot checks took up to 220 seconds each, and 14 tasks
-had not finished when the budget of 840 seconds ran out. In the second,
-which also cut the running sums of the harness free, ``budget_check_8`` and
-``budget_check_10`` found counterexamples in which the free sums wrap, and
-the run was stopped. The slot checks as they stand cut the prefix and tree
+The CI set of 81 tasks was run whole in ``.ci/run`` on a clean clone of the
+released tree, at six jobs beside the lint, regression and mutant stages on
+the 8-core machine. All 81 passed, and the run took 1,179 seconds against
+its budget of 3,000, with 7,070 seconds of summed task time. The longest
+tasks were ``budget_scan_shared`` (483 seconds), ``b2_last`` (316),
+``b2_first`` (305), ``budget_scan_certain`` (269) and
+``budget_ports_scan`` (252). These times were taken with the cores shared,
+so each task ran slower than it does alone.
+
+Two earlier forms of the slot checks failed. In the first, with nothing cut
+in the slot checks, the shared slot checks took up to 220 seconds each, and
+14 tasks had not finished when a budget of 840 seconds ran out. In the
+second, which also cut the running sums of the harness free,
+``budget_check_8`` and ``budget_check_10`` found counterexamples in which
+the free sums wrap. The slot checks as they stand cut the prefix and tree
 pairs only.
 
-The table below was written by ``run_formal.py --collect`` from the CI run
-above, and its rows of the tasks outside the CI set were kept from the
-runs of the round before. Tasks marked NOT RUN were not run in either.
-Their last results, from the round before, are PASS for
+The table below was written by ``run_formal.py`` from the CI run above, and
+its rows of the tasks outside the CI set were kept from earlier runs. Tasks
+marked NOT RUN were not run in either. Their last results are PASS for
 ``requests_open`` (503 seconds), ``requests_kept`` (218) and the two cover
 tasks of the full harness, and a time-out after frame 50 for ``latency``.
-The rows of ``b2_free``, ``b2_protocol`` and ``latency_bound_pdr`` are
-from the runs of this round given in Sections 6 and 7. The rows of ``latency_pair`` and ``aging_limit`` are from runs
-on the design with the shared scan module of the admission queue
+The rows of ``b2_free`` and ``latency_bound_pdr`` are from the runs given
+in Sections 6 and 7. The rows of ``latency_pair`` and ``aging_limit`` are
+from runs on the design with the shared scan module of the admission queue
 (``bdt_adm_scan``), and those of ``b2_aging`` and ``b2_cover`` from runs on
-the queue just before it. The engine step tasks are given with their runs in Section 4.2.
-Seconds are the solver's wall-clock time on a shared machine.
+the queue just before it. Seconds are the solver's wall-clock time on a
+shared machine.
 
 .. Generated by run_formal.py from the last logged run of each task, merged with
    the rows of earlier runs for the tasks outside the CI set.
@@ -1234,245 +1239,410 @@ Seconds are the solver's wall-clock time on a shared machine.
      - Depth
      - Seconds
      - Verdict
-   * - ``budget_prefix``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 5
-     - PASS
-   * - ``budget_trees``
-     - smtbmc yices
-     - unbounded (k = 1)
-     - 7
-     - PASS
-   * - ``budget_gather``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 4
-     - PASS
-   * - ``budget_sums``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 4
-     - PASS
-   * - ``budget_rooms``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 14
-     - PASS
-   * - ``budget_check_0``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 10
-     - PASS
-   * - ``budget_check_1``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 25
-     - PASS
-   * - ``budget_check_2``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 37
-     - PASS
-   * - ``budget_check_3``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 36
-     - PASS
-   * - ``budget_check_4``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 34
-     - PASS
-   * - ``budget_check_5``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 34
-     - PASS
-   * - ``budget_check_6``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 21
-     - PASS
-   * - ``budget_check_7``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 40
-     - PASS
-   * - ``budget_check_8``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 43
-     - PASS
-   * - ``budget_check_9``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 57
-     - PASS
-   * - ``budget_check_10``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 88
-     - PASS
-   * - ``budget_check_11``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 42
-     - PASS
-   * - ``budget_check_urgent``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 10
-     - PASS
-   * - ``budget_first``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 15
-     - PASS
-   * - ``budget_head``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 9
-     - PASS
-   * - ``budget_rotation``
-     - smtbmc yices
-     - unbounded (k = 2)
-     - 2
-     - PASS
-   * - ``budget_masked_0``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 2
-     - PASS
-   * - ``budget_masked_1``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 3
-     - PASS
-   * - ``budget_masked_2``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 6
-     - PASS
-   * - ``budget_masked_3``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 14
-     - PASS
-   * - ``budget_masked_4``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 15
-     - PASS
-   * - ``budget_masked_5``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 15
-     - PASS
-   * - ``budget_masked_6``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 2
-     - PASS
-   * - ``budget_masked_7``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 3
-     - PASS
-   * - ``budget_masked_8``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 8
-     - PASS
-   * - ``budget_masked_9``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 13
-     - PASS
-   * - ``budget_masked_10``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 13
-     - PASS
-   * - ``budget_masked_11``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 10
-     - PASS
-   * - ``budget_scan_certain``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 86
-     - PASS
    * - ``budget_scan_shared``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 233
+     - 483
+     - PASS
+   * - ``budget_ports_scan``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 252
+     - PASS
+   * - ``budget_engine_0``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 190
+     - PASS
+   * - ``budget_engine_1``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 179
+     - PASS
+   * - ``budget_engine_2``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 167
+     - PASS
+   * - ``budget_engine_3``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 168
+     - PASS
+   * - ``b2_last``
+     - abc bmc3
+     - 61
+     - 316
+     - PASS
+   * - ``b2_first``
+     - abc bmc3
+     - 61
+     - 305
      - PASS
    * - ``budget_scan_none``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 110
+     - 93
      - PASS
-   * - ``budget_scan_urgent``
+   * - ``budget_fit_up_0``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 7
+     - 41
      - PASS
-   * - ``budget_ports``
+   * - ``budget_fit_up_1``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - 43
+     - 127
      - PASS
-   * - ``budget_order``
+   * - ``budget_fit_up_2``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 38
+     - PASS
+   * - ``budget_fit_up_3``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 35
+     - PASS
+   * - ``step``
      - smtbmc yices
      - unbounded (k = 3)
-     - 23
+     - 191
      - PASS
-   * - ``budget_ports_scan``, ``budget_window_0`` to ``budget_window_3``,
-       ``budget_fit_up_0`` to ``budget_fit_up_3``, ``budget_fit_down_0``
-       to ``budget_fit_down_3``, ``budget_fit_cover_0`` to
-       ``budget_fit_cover_3``, ``budget_fit_0`` to ``budget_fit_3``,
-       ``budget_grant_0`` to ``budget_grant_3``, ``budget_engine_0`` to
-       ``budget_engine_3``
+   * - ``budget_check_10``
      - smtbmc bitwuzla
      - unbounded (k = 1)
-     - See Section 4.2
-     - See Section 4.2
-   * - ``budget``
-     - smtbmc yices
-     - unbounded (k = 2)
-     - 49
+     - 196
      - PASS
-   * - ``edges_avail``
+   * - ``latency_case``
+     - abc bmc3
+     - 61
+     - 210
+     - PASS
+   * - ``budget_scan_certain``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 269
+     - PASS
+   * - ``budget_window_0``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 173
+     - PASS
+   * - ``budget_window_1``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 168
+     - PASS
+   * - ``budget_window_2``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 161
+     - PASS
+   * - ``budget_window_3``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 200
+     - PASS
+   * - ``budget_check_7``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 141
+     - PASS
+   * - ``budget_check_8``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 150
+     - PASS
+   * - ``budget_check_9``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 154
+     - PASS
+   * - ``budget_check_11``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 231
+     - PASS
+   * - ``b2_protocol``
      - abc pdr
      - unbounded
-     - 2
-     - PASS
-   * - ``edges_free``
-     - abc pdr
-     - unbounded
-     - 1
-     - PASS
-   * - ``edges_cover``
-     - smtbmc yices
-     - 30
-     - 4
-     - PASS
-   * - ``count_range``
-     - abc pdr
-     - unbounded
-     - 6
-     - PASS
-   * - ``available``
-     - smtbmc yices
-     - unbounded (k = 3)
-     - 1
+     - 136
      - PASS
    * - ``requests_grant``
      - abc pdr
      - unbounded
-     - 43
+     - 144
+     - PASS
+   * - ``budget_grant_0``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 22
+     - PASS
+   * - ``budget_grant_1``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 73
+     - PASS
+   * - ``budget_grant_2``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 36
+     - PASS
+   * - ``budget_grant_3``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 33
+     - PASS
+   * - ``budget_check_6``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 61
+     - PASS
+   * - ``budget_fit_down_0``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 47
+     - PASS
+   * - ``budget_fit_down_1``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 47
+     - PASS
+   * - ``budget_fit_down_2``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 40
+     - PASS
+   * - ``budget_fit_down_3``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 31
+     - PASS
+   * - ``budget``
+     - smtbmc yices
+     - unbounded (k = 2)
+     - 175
+     - PASS
+   * - ``budget_first``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 24
+     - PASS
+   * - ``budget_masked_2``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 20
+     - PASS
+   * - ``budget_masked_3``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 54
+     - PASS
+   * - ``budget_masked_4``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 53
+     - PASS
+   * - ``budget_masked_5``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 54
+     - PASS
+   * - ``budget_masked_6``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 13
+     - PASS
+   * - ``budget_masked_7``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 17
+     - PASS
+   * - ``budget_masked_8``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 34
+     - PASS
+   * - ``budget_masked_9``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 68
+     - PASS
+   * - ``budget_masked_10``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 58
+     - PASS
+   * - ``budget_masked_11``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 38
+     - PASS
+   * - ``budget_check_1``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 98
+     - PASS
+   * - ``budget_check_2``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 110
+     - PASS
+   * - ``budget_check_3``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 119
+     - PASS
+   * - ``budget_check_4``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 108
+     - PASS
+   * - ``budget_check_5``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 127
+     - PASS
+   * - ``budget_rooms``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 35
+     - PASS
+   * - ``budget_order``
+     - smtbmc yices
+     - unbounded (k = 3)
+     - 15
+     - PASS
+   * - ``budget_fit_0``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 51
+     - PASS
+   * - ``budget_fit_1``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 35
+     - PASS
+   * - ``budget_fit_2``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 28
+     - PASS
+   * - ``budget_fit_3``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 24
+     - PASS
+   * - ``budget_ports``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 19
+     - PASS
+   * - ``latency_urgent``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 13
+     - PASS
+   * - ``budget_trees``
+     - smtbmc yices
+     - unbounded (k = 1)
+     - 22
+     - PASS
+   * - ``budget_check_urgent``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 36
+     - PASS
+   * - ``budget_gather``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 18
+     - PASS
+   * - ``budget_check_0``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 41
+     - PASS
+   * - ``budget_fit_cover_0``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 19
+     - PASS
+   * - ``budget_fit_cover_1``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 19
+     - PASS
+   * - ``budget_fit_cover_2``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 20
+     - PASS
+   * - ``budget_fit_cover_3``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 21
+     - PASS
+   * - ``budget_prefix``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 18
+     - PASS
+   * - ``budget_sums``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 17
+     - PASS
+   * - ``budget_head``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 31
+     - PASS
+   * - ``budget_rotation``
+     - smtbmc yices
+     - unbounded (k = 2)
+     - 11
+     - PASS
+   * - ``budget_scan_urgent``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 23
+     - PASS
+   * - ``available``
+     - smtbmc yices
+     - unbounded (k = 3)
+     - 5
+     - PASS
+   * - ``count_range``
+     - abc pdr
+     - unbounded
+     - 20
+     - PASS
+   * - ``edges_cover``
+     - smtbmc yices
+     - 30
+     - 15
+     - PASS
+   * - ``budget_masked_0``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 11
+     - PASS
+   * - ``budget_masked_1``
+     - smtbmc bitwuzla
+     - unbounded (k = 1)
+     - 14
+     - PASS
+   * - ``edges_avail``
+     - abc pdr
+     - unbounded
+     - 7
+     - PASS
+   * - ``edges_free``
+     - abc pdr
+     - unbounded
+     - 4
      - PASS
    * - ``requests_open``
      - abc pdr
@@ -1484,21 +1654,11 @@ Seconds are the solver's wall-clock time on a shared machine.
      - unbounded
      - 0
      - NOT RUN
-   * - ``step``
-     - smtbmc yices
-     - unbounded (k = 3)
-     - 95
-     - PASS
    * - ``latency``
      - abc bmc3
      - 61
      - 0
      - NOT RUN
-   * - ``latency_case``
-     - abc bmc3
-     - 61
-     - 116
-     - PASS
    * - ``latency_pair``
      - abc bmc3
      - 61
@@ -1514,11 +1674,6 @@ Seconds are the solver's wall-clock time on a shared machine.
      - unbounded
      - 1020
      - UNDECIDED, known (stopped), frame 9 reached
-   * - ``latency_urgent``
-     - smtbmc bitwuzla
-     - unbounded (k = 1)
-     - 84
-     - PASS
    * - ``latency_bound``
      - smtbmc yices
      - unbounded (k = 2)
@@ -1545,16 +1700,6 @@ Seconds are the solver's wall-clock time on a shared machine.
      - 30
      - 0
      - NOT RUN
-   * - ``b2_first``
-     - abc bmc3
-     - 61
-     - 219
-     - PASS
-   * - ``b2_last``
-     - abc bmc3
-     - 61
-     - 226
-     - PASS
    * - ``b2_aging``
      - abc bmc3
      - 61
@@ -1564,11 +1709,6 @@ Seconds are the solver's wall-clock time on a shared machine.
      - abc bmc3
      - 61
      - 1644
-     - PASS
-   * - ``b2_protocol``
-     - abc pdr
-     - unbounded
-     - 73
      - PASS
    * - ``b2_cover``
      - smtbmc yices
