@@ -130,7 +130,7 @@ given as bench / test.
 | Clock at the ASAP7 slow corner, before placement, layout size | worst setup slack -700.4 ps at 1876 ps, in the S1 scan (path groups below) | 533 MHz | `make synth LAYOUT=1` |
 | Cells and area after synthesis, full size | 566,102 cells and 67,115 um2, of which 8,051 um2 sequential, 377,587 cells in the 16 admission queues, in 85.4 minutes at two cores on a loaded machine | | `make synth` |
 | Cells of one admission queue of 12 entries | 23,776 in the layout size, 23,056 synthesized alone | about 12,000 (design review, Q4) | `make synth LAYOUT=1`, `make synth UNIT=bdt_adm_queue` |
-| Tests of `dv/regression.list` | 188 passed and 1 failed of 189 with coverage on, the failure being formal_sim / starved_pair, the listed counterexample of the 48-cycle latency (known issues) | every test passes | `make test` |
+| Tests of `dv/regression.list` | 191 passed and 1 failed of 192 with coverage on, the failure being formal_sim / starved_pair, the listed counterexample of the 48-cycle latency (known issues) | every test passes | `make test` |
 | Hinted wake in an idle domain to `clk_en_o` | 2 cycles worst over 219 cases, alone, beside busy neighbours and in parallel | at most 2 cycles | `make test` (top / hint_wake_latency) |
 | Wait of an urgent module shared by two domains that each fit it once but not twice | 25 cycles worst, at the bound of the interface, Section 7.12 | within that bound | `make test` (top_cfg / v1_alternate_acceptance) |
 | Filtered sensor crossing to `throttle_o` | 2 cycles, light and heavy, persistence 1 to 7 | at most 3 cycles | `make test` (droop / latency, top / droop_throttle_latency) |
@@ -144,9 +144,9 @@ given as bench / test.
 | Gate-level netlist of the layout size from unknown register values | 1 passed, 0 failed, 17,954 checks: every bit of every control output known in every cycle from reset, register reset values and read-back, a commit with its interrupt, wakes on demand and hint, all 19 modules woken under the budgets, telemetry peaks equal to the steps seen at the ports, and the release 1.0 `ID` word; netlist of the released tree, compiled in 21 s and run in 45 s in Icarus | every control output known after reset | `make gate` |
 | Budgets per cycle and per window in every domain | never exceeded in any test (independent checkers), and every scan equal to a plain scan of the rules in every cycle of every test (assertion `ScanMatchesRules`) | never | `make test` |
 | Configuration change while transitions are pending | every pending request granted once under the new set, budgets held across the swap, both builds | as review O5 | `make test` (top / cfg_o5_commit_pending, top_reduced / cfg_o5_commit_pending) |
-| Line and branch coverage of the RTL | 99.9% of lines and 99.4% of branches over the 188 tests that passed, every cover point hit, with the exclusions of `dv/coverage_exclusions.list` | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
-| Formal CI set | 51 of 51 tasks passed in 661 s at eight jobs in one `.ci/run` on a clean clone; the other tasks run in `make formal` only, with the undecided and failing ones listed in `dv/formal/known_failures.list` | every task passes or is listed | `make formal-ci` |
-| Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, in 1,616 s at eight jobs in one `.ci/run` on a clean clone (a table of deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| Line and branch coverage of the RTL | 99.9% of lines and 99.4% of branches over the 191 tests that passed, every cover point hit, with the exclusions of `dv/coverage_exclusions.list` | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
+| Formal CI set | 81 of 81 tasks passed, among them every task of the budget proof, in 1,179 s at six jobs beside the other stages of one `.ci/run` on a clean clone; the other tasks run in `make formal` only, with the undecided and failing ones listed in `dv/formal/known_failures.list` | every task passes or is listed | `make formal-ci` |
+| Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, in 526 s at eight jobs in one `.ci/run` on a clean clone (a table of deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | `make mutants` |
 
 The worst setup path of each pipeline group at the slow corner is given
 below, before placement, with an ideal clock, no wire parasitics and input
@@ -206,21 +206,28 @@ This is release 1.0. The `ID` register reads 0xBD10_1007 in the full build
 and 0xBD10_1000 in the build without the optional units (magic 0xBD,
 release 1.0, 16 domains, build options). The release has every feature of
 the requirements. No test shows data corruption, a hang or a budget
-exceeded, but the release misses the clock target, and the budget and
-latency proofs are incomplete (known issues below).
+exceeded, and the budget property is proved at the formal size, but the
+release misses the clock target and the latency proof is incomplete (known
+issues below).
 
 The table lists what was run on the released tree, with its make target.
 The regression, coverage, formal and mutant figures are those of one
-`.ci/run` on a clean clone with an empty HOME.
+`.ci/run` on a clean clone with an empty HOME, which took 1,436 s (24
+minutes) in all on the 8-core machine: setup 2 s, lint and elaboration
+98 s, regression 810 s, then mutants 526 s with coverage beside them,
+while the formal CI set ran in the background for 1,194 s. Synthesis and
+the gate-level check were run on the tree before the full adder and the
+4:2 compressor of the queue moved into the package, a move across which
+eqy proved the queue of twelve entries unchanged.
 
 | Check | Result on the released tree | Target |
 |---|---|---|
 | Lint, both builds | passed | `make lint` |
 | Elaboration, both builds | passed | `make elab` |
-| Regression with coverage | 188 passed, 1 failed (formal_sim / starved_pair, the listed latency counterexample), 1,866 s | `make test COVERAGE=1` |
+| Regression with coverage | 191 passed, 1 failed (formal_sim / starved_pair, the listed latency counterexample), 810 s | `make test COVERAGE=1` |
 | Coverage | lines 99.9%, branches 99.4%, every cover point hit | `make coverage` |
-| Formal CI set | 51 of 51 tasks passed in 661 s at eight jobs; the undecided and failing tasks of the full run are listed in `dv/formal/known_failures.list` | `make formal-ci` |
-| Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, 1,616 s at eight jobs | `make mutants` |
+| Formal CI set | 81 of 81 tasks passed in 1,179 s at six jobs beside the other stages; the undecided and failing tasks of the full run are listed in `dv/formal/known_failures.list` | `make formal-ci` |
+| Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, 526 s at eight jobs | `make mutants` |
 | Synthesis, layout size | 152,509 cells, 18,129 um2, worst setup slack -700.4 ps before placement (S1 scan and heads, as in the path table), 33.6 minutes at two cores | `make synth LAYOUT=1` |
 | Synthesis, full size | not rerun on the released tree; the figures above are of the tree before the tick and read copies | `make synth` |
 | Layout | not finished (known issues) | `make pnr` |
@@ -339,11 +346,8 @@ Each line is a known issue of the design as it stands, with its reason.
   the light threshold in the package-and-die model. The model's parameters
   are illustrative, and the bench drives quiet sensors rather than the
   model's codes, so the droop loop is not exercised by this test.
-- `.ci/run` takes longer than the aim of 30 minutes. One run on a clean
-  clone with an empty HOME, beside a layout-size synthesis at two cores,
-  passed in 71 minutes: the regression with coverage took 1,866 s (188
-  passed, 1 failed, the listed formal_sim / starved_pair), the formal CI
-  set 661 s and the mutants 1,616 s. Most of the regression is the builds
-  of the top-level and admission benches (15 to 16 minutes each), whose
-  test sequences compile into single large C++ functions, and most of the
-  mutant time is the one row whose fault lands in such a file.
+- The simulation checker of the engine lemmas (`bdt_formal_engine_check.sv`)
+  restates part of the engine harness of the proofs, and the formal tops
+  repeat the port lists of the units they hold, so a change to an engine
+  lemma must be made in both places. The scan and queue-port lemmas have
+  one source each.
