@@ -87,41 +87,13 @@ module bdt_formal_b2
     .valid_o      (cfg_valid)
   );
 
-  // Every candidate enabled, every weight and budget of domains 0 and 1 at
-  // one common nonzero level
-  always_comb begin
-    at_budget = level != '0;
-    for (int unsigned d = 0; d < 2; d++) begin
-      for (int unsigned e = 0; e < NumEntries; e++) begin
-        if (!domain_cfg[d].entry[e].enable || domain_cfg[d].entry[e].weight != level) begin
-          at_budget = 1'b0;
-        end
-      end
-      if (domain_cfg[d].normal.up != 8'(level)
-          || domain_cfg[d].normal.down != 8'(level)
-          || domain_cfg[d].normal.window_up != 10'(level)
-          || domain_cfg[d].normal.window_down != 10'(level)
-          || domain_cfg[d].fallback.up != 8'(level)
-          || domain_cfg[d].fallback.down != 8'(level)
-          || domain_cfg[d].fallback.window_up != 10'(level)
-          || domain_cfg[d].fallback.window_down != 10'(level)) begin
-        at_budget = 1'b0;
-      end
-    end
-  end
+  assign at_budget = b2_at_budget(domain_cfg, level);
 
   // Level 0 leaves the common level free. Without FREE_ORDER every queue is
   // in identity order; without FREE_AGING the threshold is AGING.
   logic identity_order;
 
-  always_comb begin
-    identity_order = 1'b1;
-    for (int unsigned d = 0; d < NumDomains; d++) begin
-      for (int unsigned p = 0; p < NumEntries; p++) begin
-        if (domain_cfg[d].order[p] != entry_id_t'(p)) identity_order = 1'b0;
-      end
-    end
-  end
+  assign identity_order = b2_identity_order(domain_cfg);
 
   always @(posedge clk_i) begin
     assume (cfg_valid);

@@ -77,34 +77,8 @@ module bdt_formal_b2_engine
     .valid_o      (cfg_valid)
   );
 
-  // Every candidate enabled, every weight and budget of domains 0 and 1 at
-  // one common nonzero level, as in bdt_formal_b2
-  always_comb begin
-    at_budget = level != '0;
-    for (int unsigned d = 0; d < 2; d++) begin
-      for (int unsigned e = 0; e < NumEntries; e++) begin
-        if (!domain_cfg[d].entry[e].enable || domain_cfg[d].entry[e].weight != level) begin
-          at_budget = 1'b0;
-        end
-      end
-      if (domain_cfg[d].normal.up != 8'(level)
-          || domain_cfg[d].normal.down != 8'(level)
-          || domain_cfg[d].normal.window_up != 10'(level)
-          || domain_cfg[d].normal.window_down != 10'(level)
-          || domain_cfg[d].fallback.up != 8'(level)
-          || domain_cfg[d].fallback.down != 8'(level)
-          || domain_cfg[d].fallback.window_up != 10'(level)
-          || domain_cfg[d].fallback.window_down != 10'(level)) begin
-        at_budget = 1'b0;
-      end
-    end
-    identity_order = 1'b1;
-    for (int unsigned d = 0; d < NumDomains; d++) begin
-      for (int unsigned p = 0; p < NumEntries; p++) begin
-        if (domain_cfg[d].order[p] != entry_id_t'(p)) identity_order = 1'b0;
-      end
-    end
-  end
+  assign at_budget      = b2_at_budget(domain_cfg, level);
+  assign identity_order = b2_identity_order(domain_cfg);
 
   always @(posedge clk_i) begin
     assume (cfg_valid);
@@ -212,18 +186,7 @@ module bdt_formal_b2_engine
   localparam int unsigned DomainSize = NumEntries;
   localparam int unsigned CountWidth = 3;
 
-  function automatic logic [1:0][NumModules-1:0] domain_modules();
-    logic [1:0][NumModules-1:0] modules;
-    modules = '0;
-    for (int unsigned d = 0; d < 2; d++) begin
-      for (int unsigned e = 0; e < NumEntries; e++) begin
-        if (B2Floorplan[d][e].valid) modules[d][B2Floorplan[d][e].module_id] = 1'b1;
-      end
-    end
-    return modules;
-  endfunction
-
-  localparam logic [1:0][NumModules-1:0] DomainModules = domain_modules();
+  localparam logic [1:0][NumModules-1:0] DomainModules = b2_domain_modules(B2Floorplan);
 
   logic [NumModules-1:0]      served;
   logic [CycleWidth-1:0]      since_first;

@@ -102,18 +102,7 @@ module bdt_formal_b2_sim;
   localparam int unsigned SlotShift     = $clog2(WindowLength);
   localparam int unsigned CountWidth    = 3;
 
-  function automatic logic [1:0][NumModules-1:0] domain_modules();
-    logic [1:0][NumModules-1:0] modules;
-    modules = '0;
-    for (int unsigned d = 0; d < 2; d++) begin
-      for (int unsigned e = 0; e < NumEntries; e++) begin
-        if (B2Floorplan[d][e].valid) modules[d][B2Floorplan[d][e].module_id] = 1'b1;
-      end
-    end
-    return modules;
-  endfunction
-
-  localparam logic [1:0][NumModules-1:0] DomainModules = domain_modules();
+  localparam logic [1:0][NumModules-1:0] DomainModules = b2_domain_modules(B2Floorplan);
 
   logic [CycleWidth-1:0]      cycle_q;
   logic [NumModules-1:0]      granted_q;

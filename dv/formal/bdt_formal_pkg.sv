@@ -38,4 +38,52 @@ package bdt_formal_pkg;
     return build_floorplan(map, FormalModules);
   endfunction
 
+  // Every candidate of domains 0 and 1 enabled, and every weight and budget
+  // of both at one common nonzero level
+  function automatic logic b2_at_budget(input domain_cfg_t [FormalDomains-1:0] cfg,
+                                        input weight_t level);
+    logic ok;
+    ok = level != '0;
+    for (int unsigned d = 0; d < 2; d++) begin
+      for (int unsigned e = 0; e < FormalEntries; e++) begin
+        if (!cfg[d].entry[e].enable || cfg[d].entry[e].weight != level) ok = 1'b0;
+      end
+      if (cfg[d].normal.up != 8'(level)
+          || cfg[d].normal.down != 8'(level)
+          || cfg[d].normal.window_up != 10'(level)
+          || cfg[d].normal.window_down != 10'(level)
+          || cfg[d].fallback.up != 8'(level)
+          || cfg[d].fallback.down != 8'(level)
+          || cfg[d].fallback.window_up != 10'(level)
+          || cfg[d].fallback.window_down != 10'(level)) begin
+        ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  // Every queue in identity order
+  function automatic logic b2_identity_order(input domain_cfg_t [FormalDomains-1:0] cfg);
+    logic ok;
+    ok = 1'b1;
+    for (int unsigned d = 0; d < FormalDomains; d++) begin
+      for (int unsigned p = 0; p < FormalEntries; p++) begin
+        if (cfg[d].order[p] != entry_id_t'(p)) ok = 1'b0;
+      end
+    end
+    return ok;
+  endfunction
+
+  // The modules of domains 0 and 1
+  function automatic logic [1:0][FormalModules-1:0] b2_domain_modules(input floorplan_t floorplan);
+    logic [1:0][FormalModules-1:0] modules;
+    modules = '0;
+    for (int unsigned d = 0; d < 2; d++) begin
+      for (int unsigned e = 0; e < FormalEntries; e++) begin
+        if (floorplan[d][e].valid) modules[d][floorplan[d][e].module_id] = 1'b1;
+      end
+    end
+    return modules;
+  endfunction
+
 endpackage
