@@ -470,3 +470,47 @@ findings.
        of S1 and the exact step.
      - the V1 and head tests, unchanged: top_cfg / v1_alternate_acceptance,
        adm_directed / aging_shared and the adm random tests
+
+7. Review of the progressive charge
+===================================
+
+The charge of a progressive step was read again against the real current of
+its sub-entries, with each sub-entry of an L2 bank drawing 2 weight units in
+each of its domains. The table lists the two cases. Both hold every charged
+sum inside the budgets while the current at the pins exceeds them.
+
+.. list-table:: Progressive-charge findings
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Cover
+   * - C1
+     - Full build, L2 bank 60 at a count of 2 with a weight of 10 in its one
+       enabled domain 0, whose budgets are ``up`` = ``down`` = 16. Its first
+       OFF step switches sub-entries 1 to 5. Its second switches sub-entry 0
+       alone, a real step of -2, and is charged -10, so S1 accepts ONs of
+       modules 36, 37 and 45 (+26) beside it with a charged sum of 16. The
+       real step of domain 0 is +24.
+     - high
+     - Every step of a progressive module is charged as a range, 0 to +w
+       ON and -w to 0 OFF, so its entries are shared in S1 whatever their
+       number of enabled domains (interface, Sections 7.3 and 10.8).
+     - top / prog_charge_cycle, with the real-current checker of the
+       top-level testbench; assertion ``ScanMatchesRules`` of the queue
+   * - C2
+     - As C1 with ``window_up`` = 20, the bank certain or shared. The second
+       OFF step is granted with module 37, then 45 and 48 follow in the next
+       two cycles. The exact steps 0, +10 and +10 keep every charged window
+       at 20, while the real steps +8, +10 and +10 put +28 in one window.
+     - high
+     - S2 gives each domain an upper and a lower step, and the window
+       keeps the suffix maximum of the upper steps and the suffix minimum of
+       the lower steps, which the S1 checks, the fit bits of the bypass and
+       the telemetry ramps use (interface, Sections 7.6, 7.11 and 11.5).
+     - top / prog_charge_window, with the real-current checker of the
+       top-level testbench; assertions ``SuffixMaxMatchesHistory`` and
+       ``SuffixMinMatchesHistory`` of the window

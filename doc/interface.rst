@@ -9,8 +9,10 @@ The governor sits beside one compute cluster and decides, every cycle, which
 of its gateable modules may start or stop their clocks. Each module draws
 current from one to four power-pin domains. A domain admits clock-gating
 transitions only while the signed sum of their weights stays inside the
-domain's per-cycle budgets and its 8-cycle window budgets, so the current step
-at every pin group is bounded by construction.
+domain's per-cycle budgets and its 8-cycle window budgets. A transition whose
+current in a domain is known only within a range, because its module is
+shared with other domains or gates progressively, is charged as that range,
+so the current step at every pin group is bounded by construction.
 
 Demand and predecode hints from the cluster ask for modules to wake, and decay
 counters ask for idle modules to gate off. Every pending transition passes a
@@ -539,9 +541,12 @@ and that of every other entry is the one in the active set. A module's enabled d
 in which its entry is enabled. A candidate is **pending** in cycle *t* when its
 module has a request in ``req(t)`` and is not in flight in *t*.
 
-A pending entry is **certain** when its module has exactly one enabled domain,
-and **shared** otherwise. With *w* the entry's weight in that domain, its
-contribution to the domain's bounds is given below. The weight of an entry
+A pending entry is **certain** when its module has exactly one enabled domain
+and is not a progressive module of Section 10.8, and **shared** otherwise.
+An entry of a progressive module is therefore shared even with one enabled
+domain, because its steps differ in size and the real current of a step is
+known only up to the entry's weight. With *w* the entry's weight in that
+domain, its contribution to the domain's bounds is given below. The weight of an entry
 is its weight in the active set, except for a progressive module of the full
 build, whose entries carry its effective weights (Sections 10.1 and 10.8).
 
@@ -569,8 +574,9 @@ build, whose entries carry its effective weights (Sections 10.1 and 10.8).
      - 0
      - -w
 
-Whatever subset of accepted shared entries is finally granted, the domain's
-real step lies between the two bounds.
+Whatever subset of accepted shared entries is finally granted, and whatever
+the size of a progressive step, the domain's real step lies between the two
+bounds.
 
 7.4 Scan order
 --------------
@@ -614,24 +620,56 @@ which the domain is frozen or the commit hold is set.
 7.6 Window history
 ------------------
 
-Let *h(c)* be the domain's exact step of S2 cycle *c*: the sum of +w over the
-modules S2 granted ON in cycle *c* in this domain and -w over those granted
-OFF. The window charged against the budgets is any 8 consecutive values of
-*h*.
+S2 cycle *c* gives the domain an upper step *hU(c)* and a lower step
+*hL(c)*, summed over the modules that S2 grants in *c* with an enabled entry
+in the domain, each with its entry's weight *w*:
 
-When S1 runs in cycle *t*, the step *h(t)* that S2 makes in the same cycle
-is already fixed by registered state (the accept bits of every domain from
-*t* - 1, the accepted directions and the registered freeze), so S1 uses it
-exactly, with the older steps *h(t - 1)* back to *h(t - 6)*. Let *E(i)* be
-the sum of the last *i* of the steps *h(t)*, *h(t - 1)*, and so on, with
-*E(0)* = 0. Then:
+.. list-table:: Contribution of a granted module to the steps
+   :header-rows: 1
 
-* *SU* = max over *i* = 0 to 7 of *E(i)*
-* *SL* = min over *i* = 0 to 7 of *E(i)*
+   * - Module
+     - Direction
+     - *hU*
+     - *hL*
+   * - not progressive
+     - ON
+     - +w
+     - +w
+   * - not progressive
+     - OFF
+     - -w
+     - -w
+   * - progressive (Section 10.8)
+     - ON
+     - +w
+     - 0
+   * - progressive (Section 10.8)
+     - OFF
+     - 0
+     - -w
+
+A granted shared module switches its whole current in every domain, so its
+step is exact once granted. A progressive step switches between one and
+*P* - *c* + 1 sub-entries (Section 10.2), so only its range is known. The
+real step of the domain in *c* lies in *hL(c)* to *hU(c)*, and the windows
+charged against the budgets are any 8 consecutive values of *hU* on the upper
+side and of *hL* on the lower side. In a domain without an enabled entry of
+a progressive module both steps equal the exact step *h(c)*.
+
+When S1 runs in cycle *t*, the steps *hU(t)* and *hL(t)* that S2 makes in the
+same cycle are already fixed by registered state (the accept bits of every
+domain from *t* - 1, the accepted directions and the registered freeze), so
+S1 uses them exactly, with the older steps back to *t* - 6. Let *EU(i)* be
+the sum of the last *i* of the upper steps *hU(t)*, *hU(t - 1)*, and so on,
+and *EL(i)* the same sum of the lower steps, with *EU(0)* = *EL(0)* = 0.
+Then:
+
+* *SU* = max over *i* = 0 to 7 of *EU(i)*
+* *SL* = min over *i* = 0 to 7 of *EL(i)*
 
 A new step accepted in cycle *t* is granted in S2 cycle *t* + 1, so every
-window that contains it holds at most seven older steps, *h(t)* back to
-*h(t - 6)*. Checking only the sum of the last seven steps would be wrong,
+window that contains it holds at most seven older steps, those of *t* back to
+*t* - 6. Checking only the sum of the last seven steps would be wrong,
 because an OFF step followed by two ON steps passes that check while a later
 window holds both ON steps.
 
@@ -706,10 +744,12 @@ A lone hint in an idle domain skips the request register and the scan. In
 each cycle *t* - 1, every domain registers, per entry, a **fit** bit that
 holds when the entry is a candidate, the domain is not frozen, not on
 fallback and not held, the entry's weight (Section 7.3) is at most ``up``,
-and the weight plus *SU* of cycle *t* - 1, taken with the exact step
-*h(t - 1)*, is at most ``window_up``, and the weight plus *SL* of cycle *t* - 1, taken the same way,
-is at least minus ``window_down``. The bypass also needs an empty S2 in the
-domain, so *h(t)* is 0 and the windows of cycle *t* are covered by *SU* and
+the weight plus *SU* of cycle *t* - 1, taken with the steps *hU(t - 1)*
+and *hL(t - 1)*, is at most ``window_up``, and the lower contribution of an
+ON step of the entry (the weight, or 0 for a progressive module, Section
+7.3) plus *SL* of cycle *t* - 1, taken the same way, is at least minus
+``window_down``. The bypass also needs an empty S2 in the domain, so both
+steps of cycle *t* are 0 and the windows of cycle *t* are covered by *SU* and
 *SL* of cycle *t* - 1. The lower check fails only when the history is deeper
 than the normal ``window_down`` allows, which a fallback set with a larger
 ``window_down`` can leave behind, and the scan of Section 7.5 refuses the
@@ -751,7 +791,7 @@ below.
 
 An urgent module's domains admit nothing else. Their last non-zero step is
 the one S2 makes in the first urgent cycle *u*, so after at most six exact
-steps the window history holds only zeros and the module is accepted by
+steps the window histories hold only zeros and the module is accepted by
 cycle *u* + 7 and granted by *u* + 8, because every weight fits every budget
 alone. The next request in the order is eligible and urgent one cycle later.
 This gives the bound
@@ -1516,13 +1556,16 @@ constant ``DefaultConfig`` is the whole-module set.
 
 In the full build every step of a progressive module in a used row with *P*
 of 2 or more is charged, in each domain whose slot has its effective enable
-set, the effective weight of that slot (Section 10.1), and never the entry
-enable or weight of the active set. This holds in every place that uses a weight: the checks of
-S1 (Section 7.5), the exact S2 step and the window history (Section 7.6), the
-fit bits of the bypass (Section 7.11) and the telemetry of the step
+set, the effective weight *w* of that slot (Section 10.1) as a range: an ON
+step from 0 to +w and an OFF step from -w to 0, never the entry enable or
+weight of the active set. This holds in every place that uses a weight: the
+checks of S1, where every entry of the module is shared (Sections 7.3 and
+7.5), the upper and lower S2 steps and the window history (Section 7.6), the
+fit bits of the bypass (Section 7.11) and the telemetry of the steps
 (Section 11.5), and the effective enables also decide the candidates and the
 classes of Section 7.3. Every other entry is charged its weight in the active
-set.
+set, and in the reduced build a progressive module gates as a single entry
+with an exact step.
 
 The enables are part of the pair because a commit can enable a disabled entry
 of a module that is walking. With the enables taken from the active set, an
@@ -1541,28 +1584,32 @@ so the module is neither registered nor in flight, and the domain's queue
 treats the change of its candidates as it treats a swap: the cycle after it
 accepts nothing by scan (Section 7.5).
 
-The weight committed with a count is the charge of every step at that count,
-and it must cover the largest of them, the last step, which switches
-*P* - *c* + 1 sub-entries. Because the count and the weights are loaded
-together and held through a walk, every step is charged the weight that was
-committed with the count it is made at, whatever the time of the commit. A
-real-current checker can model each sub-entry of a row as drawing *u* weight
-units in each domain of the module. A committed pair (*c*, *w*) covers its
-steps when *w* >= (*P* - *c* + 1) x *u*, and with covering pairs in every
-committed set, the real step of every grant, the number of sub-entries it
-switches times *u*, is at most the weight charged to it.
+The weight committed with a count bounds every step at that count, and it
+must cover the largest of them, the last step, which switches *P* - *c* + 1
+sub-entries. Because the count and the weights are loaded together and held
+through a walk, every step is charged the weight that was committed with the
+count it is made at, whatever the time of the commit. A real-current checker
+can model each sub-entry of a row as drawing *u* weight units in each domain
+of the module. A committed pair (*c*, *w*) covers its steps when
+*w* >= (*P* - *c* + 1) x *u*, and with covering pairs in every committed set
+the real step of every grant, the number of sub-entries it switches times
+*u*, lies inside the range charged to it. A step of one sub-entry at *c* < *P*
+draws less than *w*, and because it is charged as a range and not as *w*, an
+OFF step never offsets in a sum more current than it removes, nor an ON step
+less than it adds.
 
 For example, an L2 bank (*P* = 6) walks at *c* = 2 with a weight of 10 in
 each of its domains and is in PARKING at position 2, with its first OFF
 step registered, when a commit sets a count of 6 and a weight of 2. The bank
 keeps the pair (2, 10) after the swap. Its first OFF step switches
-sub-entries 1 to 5 and is charged 10, and its second switches sub-entry 0 and
-is charged 10. At the end of its first cycle at rest it loads (6, 2), and its next walk up makes six steps of one sub-entry, each
-charged 2 (design review, case R2). An OFF bank with an ON request
+sub-entries 1 to 5 and is charged -10 to 0, and its second switches
+sub-entry 0 and is charged -10 to 0. At the end of its first cycle at rest it
+loads (6, 2), and its next walk up makes six steps of one sub-entry, each
+charged 0 to +2 (design review, case R2). An OFF bank with an ON request
 registered across the swap makes its next walk at its old pair in the same
 way.
 
-The exact S2 step and the window history stay exact under this rule. A
+The S2 steps and the window history use the weights that S1 used. A
 module accepted by S1 in cycle *t* - 1 had a request in ``req(t - 1)``, and
 one accepted by the bypass had ``hint(t - 1)`` while OFF, so its pair is not
 loaded at the end of *t* - 1, and S2 in *t* charges the weight that S1 or the
@@ -2368,7 +2415,7 @@ with ``COMMIT`` set in that interval is ignored
 without error, and its ``CLEAR`` bit still acts. Reads of the shadow set
 are allowed while busy.
 
-Requests, ages, heads, the window history and the sequence position and
+Requests, ages, heads, both window histories and the sequence position and
 effective pair of every progressive module survive a commit, and pending
 requests are scanned under the new set, with the effective weights of
 progressive modules that have not yet loaded the new pair. In cycle *s* + 1, a domain whose queue order, entry
@@ -2404,16 +2451,16 @@ in cycle *t* shows the events of every cycle up to *t* - 2.
    * - 0x8
      - ``RAMP_UP``
      - [15:0]
-     - The exact step *h(t)* of Section 7.6 made by S2 in *t*
-     - Takes *h(t)* when it is larger
+     - The upper step *hU(t)* of Section 7.6 made by S2 in *t*
+     - Takes *hU(t)* when it is larger
    * - 0xC
      - ``RAMP_DOWN``
      - [15:0]
-     - The exact step *h(t)*
-     - Takes -*h(t)* when it is larger
+     - The lower step *hL(t)* of Section 7.6 made by S2 in *t*
+     - Takes -*hL(t)* when it is larger
 
-``RAMP_UP`` and ``RAMP_DOWN`` therefore hold the largest ON and OFF step
-charged to the domain's budgets, in weight units, and never exceed
+``RAMP_UP`` and ``RAMP_DOWN`` therefore hold the largest upper and the
+largest lower step charged to the domain's budgets, in weight units, and never exceed
 ``NUM_ENTRIES`` x 31. Bits [31:16] of both are reserved. A module granted
 with a bypass is counted in the step like any other grant, and is never
 counted as denied.
