@@ -810,7 +810,10 @@ grant:
 * a freeze of an enabled domain of the module, which stops its scans and
   its eligibility;
 * a freeze that starts or ends in an enabled domain of a module whose
-  request is ahead of it, while that request is open.
+  request is ahead of it, while that request is open;
+* a cycle in which an enabled domain of the module, or of a request ahead
+  of it, reloads its scan order after a progressive module loads a pair
+  (Sections 10.8 and 11.4), which adds at most one cycle.
 
 A domain that stays frozen through the whole interval only takes the
 requests of its modules out of the order, and they are not counted in *Q*.
@@ -841,8 +844,8 @@ following class: the formal floorplan, every weight, budget, enable and
 queue order free within the validation rules of Section 11.4 (shared
 modules included), the fallback budgets selected freely in every cycle,
 every module requesting at most once in the interval (each step of the
-progressive row being one request), and no freeze, commit or withdrawn
-request.
+progressive row being one request), and no freeze, commit, scan reload or
+withdrawn request.
 
 No aging threshold is known for which every request of this class meets
 the target. With every weight at its budgets each grant closes its domains
