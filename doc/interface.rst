@@ -1626,9 +1626,10 @@ WAKING or PARKING. A commit is therefore rejected with code 7 when the
 effective weight of a progressive entry whose effective enable is set, or the
 active weight of an entry enabled in the active set, which the module can
 still load before the swap, exceeds a budget of the new set (Section 11.4).
-Because every module loads the active pair at rest or idle on, a module that
-is not stuck takes the new pair within one walk, and code 7 cannot reject a
-lower budget for longer than that.
+A module whose ``residency`` field is above 0 takes the new pair within one
+walk. With a residency of 0, hints without demand can keep reversing its
+walk, so it keeps its old pair and code 7 rejects a lower budget for as long
+as they continue.
 
 Software can read the effective pairs in the ``EFFECTIVE`` registers
 (Section 11.2.6). To lower the budgets of a domain below a weight in use, it
@@ -1636,7 +1637,8 @@ proceeds as follows.
 
 1. Commit the new weights, enables and counts with the old budgets.
 2. Read ``EFFECTIVE``\ *r* of every progressive row with an entry in the
-   domain until its weights and enables equal the committed ones.
+   domain until its weights and enables equal the committed ones. A row
+   that does not load is given a residency above 0 in ``MODULE_CFG``.
 3. Commit the lower budgets.
 
 A commit in step 3 that still finds an old weight is rejected with code 7 and
