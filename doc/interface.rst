@@ -90,7 +90,10 @@ the progressive map are build-time constants of the package ``bdt_pkg``.
 
 Two builds are shipped: the full build with all three options at 1, and the
 reduced build with all three at 0. The formal build uses 4 domains, 6
-entries, 11 modules and ``FormalFloorplan``.
+entries, 11 modules and ``FormalFloorplan``. The layout top
+``bdt_layout_top`` is the full build at 4 domains, 12 entries, 19 modules
+and 2 progressive rows, with ``LayoutFloorplan`` and
+``LayoutProgressiveMap``.
 
 2.1 Floorplan table
 -------------------
@@ -169,6 +172,27 @@ The formal table has 11 modules in 4 domains of at most 6 entries.
      - 4 7 8 9
    * - 3
      - 5 7 9 10
+
+The layout top places its modules as below.
+
+.. list-table:: Layout floorplan
+   :header-rows: 1
+
+   * - Domain
+     - Modules at entries 0, 1, 2 and on
+   * - 0
+     - 0 4 7 8 10 11 12 13 14 15 16 18
+   * - 1
+     - 1 4 5 8 9 11 12 13 14 15 17 18
+   * - 2
+     - 2 5 6 8 9 10 12 13 14 15 16 18
+   * - 3
+     - 3 6 7 9 10 11 12 13 14 15 17 18
+
+The progressive map of the layout top holds module 15 with six sub-entries
+as row 0 and module 18 with four as row 1. The layout top takes the default
+weights of Section 11.3 by module number, so modules 15 and 18 (FPUs in that
+table) step 8 per sub-entry.
 
 3. Ports
 ========
