@@ -830,7 +830,8 @@ The bound holds unless one of the following occurs between *a* and the
 grant:
 
 * a commit (Section 11.4), whose hold stops every scan and whose swap may
-  change *T*, the weights and the orders;
+  change the weights and the orders;
+* a write to ``AGING``, which changes *T*;
 * a freeze of an enabled domain of the module, which stops its scans and
   its eligibility;
 * a freeze that starts or ends in an enabled domain of a module whose
@@ -2207,8 +2208,7 @@ sets hold zero there whatever ``RESET_CONFIG`` says. An order field holds any
 commit.
 
 Each module *m* has a ``MODULE_CFG`` word at 0x800 + 4 x *m* that holds its
-``module_cfg_t``. It acts directly, from the cycle after the write, and is
-not part of the commit.
+``module_cfg_t``. It is not part of the commit.
 
 .. list-table:: ``MODULE_CFG`` fields
    :header-rows: 1
@@ -2236,6 +2236,8 @@ not part of the commit.
 
 Bits [31:24] are reserved. ``AGING``, ``MONITOR``, ``SENSOR_*`` and
 ``MODULE_CFG`` are written at any time, also while a commit is busy.
+``AGING``, ``MONITOR`` and ``MODULE_CFG`` act directly, from the cycle after
+the write.
 
 11.2.5 Sub-entry counts
 ~~~~~~~~~~~~~~~~~~~~~~~
