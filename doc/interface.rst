@@ -432,7 +432,8 @@ available and the work is done. It may stay high while the module is busy.
 A single-cycle pulse is a valid demand only with a ``deglitch`` field of 0.
 
 ``demand(t)`` holds when ``access_i[m]`` has been high in cycles *t* - *G*
-through *t*, with *G* the module's ``deglitch`` field (0 to 3).
+through *t*, with *G* the module's ``deglitch`` field (0 to 3). Cycles in
+which ``rst_ni`` is low count as ``access_i`` low.
 
 6.2 Idle expiry
 ---------------
@@ -459,8 +460,10 @@ parked before it has been available for *R* cycles, whatever *T* is.
 A falling edge of ``access_i[m]`` (high in *t* - 1, low in *t*) in a cycle in
 which ``available_o[m]`` is low withdraws a demand before the module could be
 used. The chatter count counts such edges and is cleared in every cycle in
-which ``available_o[m]`` is high. When it reaches the ``chatter_limit``
-field, the module is flagged as chattering. A limit of 0 disables the check.
+which ``available_o[m]`` is high. The count saturates at 15. The module is
+flagged as chattering at the end of every cycle with a counted edge after
+which the count is at least ``chatter_limit``. A limit of 0 disables the
+check.
 
 The stuck check counts in ticks of one prescaler shared by every monitor.
 The prescaler is a free-running counter of 2^12 cycles that starts when
