@@ -2453,7 +2453,7 @@ Requests, ages, heads, both window histories and the sequence position and
 effective pair of every progressive module survive a commit, and pending
 requests are scanned under the new set, with the effective weights of
 progressive modules that have not yet loaded the new pair. In cycle *s* + 1, a domain whose queue order, entry
-classes or candidates differ from those of *s* accepts nothing, because S1 reloads its copy of the scan order in that cycle. The
+classes (of every entry that holds a module, enabled or not) or candidates differ from those of *s* accepts nothing, because S1 reloads its copy of the scan order in that cycle. The
 hold raises no freeze and no fallback, and a commit changes no counter.
 
 11.5 Telemetry
