@@ -911,11 +911,12 @@ and raises a wake for an OFF module with no deglitch. A lone hint in an idle
 domain uses the bypass of Section 7.11.
 
 ``hint(t)`` is ``hint_i[m]`` in cycle *t* while the module's stuck flag is
-clear. A hint high for more than 256 consecutive cycles is stuck: the flag is
-set at the end of the 257th consecutive cycle with the hint high, so the hint
-of that cycle still acts and the hint is masked from the next cycle on. The
-flag is sticky, masks the hint until software clears it, and raises the
-interrupt when enabled. With ``PREEMPT_EN`` = 0 the hints are ignored.
+clear. A hint high for more than 256 consecutive cycles is stuck. The flag is
+set at the end of every cycle from the 257th consecutive cycle with the hint
+high, so a clear acts only once the hint has fallen. The hint of the 257th
+cycle still acts, and the hint is masked from the next cycle on. The flag is
+sticky, masks the hint until software clears it, and raises the interrupt
+when enabled. With ``PREEMPT_EN`` = 0 the hints are ignored.
 
 9. Droop loop
 =============
