@@ -785,7 +785,7 @@ same step then.
 A hinted module qualifies in cycle *t* when ``hint(t)`` holds, it is OFF, it
 has no request in ``req(t)``, it is not in flight, and in each of its enabled
 domains: the fit bit of its entry is set, the domain is not frozen, not on
-fallback, not held and has no urgent module in *t*, no module of the domain has a request in
+fallback, not held and has no urgent module in *t*, no candidate of the domain has a request in
 ``req(t)``, and no module of the domain was accepted by the domain in
 *t* - 1. A qualifying module that is the only qualifying module in each of its
 enabled domains is accepted in all of them in cycle *t*, as if by S1. S2 grants it in
