@@ -1008,9 +1008,11 @@ freeze one cycle after ``throttle_o`` rises.
 
 The noise model for the throttle figures is: valid samples every cycle,
 uniform noise of plus or minus 3 LSB around the nominal code, one-sample
-spikes at a rate of one in 1,000, and droops whose delivered samples lie
-deeper than the threshold by more than the noise. A spike that lands on a
-droop sample shortens the droop as delivered.
+spikes at a rate of one in 1,000 with codes inside ``range_low`` to
+``range_high``, and droops whose delivered samples lie deeper than the
+threshold by more than the noise. A sample outside the range is a fault
+(Section 9.3), not noise. A spike that lands on a droop sample shortens the
+droop as delivered.
 
 9.3 Faults and fallback
 -----------------------
