@@ -109,15 +109,15 @@ started. The power-virus test runs the package-and-die model
 `dv/model/bdt_rlc.py`, which needs SciPy; `.ci/run` installs the pinned
 version (1.17.1).
 
-The layout size is `bdt_layout_top` (`syn/bdt_layout_top.sv`): 4 domains of
-12 entries and 19 modules, a module in four domains, with every unit.
-After synthesis it comes to 152,414 cells, of which the four admission
-queues take 94,768 (`make synth LAYOUT=1`). That is past the 60,000 cells
-that route on these machines, so the layout is run unit by unit from the
-one `syn/config.mk` and SDC: `make pnr UNIT=<module>` lays out one module
-alone at its default parameters, which for `bdt_adm_queue` are the 12
-entries of the layout size. The ports of a unit alone take the SDC's input
-and output delays of 20% of the period.
+The layout size is `bdt_layout_top` (`syn/bdt_layout_top.sv`), the full
+build at 4 domains of 12 entries and 19 modules, whose candidates are given
+in the interface specification, Section 2.1. After synthesis it is more
+than twice the 60,000 cells that route on these machines (Release 1.0
+below), so the layout is run unit by unit from the one `syn/config.mk` and
+SDC: `make pnr UNIT=<module>` lays out one module alone at its default
+parameters, which for `bdt_adm_queue` are the 12 entries of the layout
+size. The ports of a unit alone take the SDC's input and output delays of
+20% of the period.
 
 ## Measured results
 
@@ -126,10 +126,10 @@ given as bench / test.
 
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
-| Clock at the ASAP7 slow corner, before placement, full size | worst setup slack -842.3 ps at 1876 ps, total negative slack -1,420,644 ps, in the S1 scan (path groups below) | 533 MHz | `make synth` |
-| Clock at the ASAP7 slow corner, before placement, layout size | worst setup slack -700.4 ps at 1876 ps, in the S1 scan (path groups below) | 533 MHz | `make synth LAYOUT=1` |
-| Cells and area after synthesis, full size | 566,102 cells and 67,115 um2, of which 8,051 um2 sequential, 377,587 cells in the 16 admission queues, in 85.4 minutes at two cores on a loaded machine | | `make synth` |
-| Cells of one admission queue of 12 entries | 23,776 in the layout size, 23,056 synthesized alone | about 12,000 (design review, Q4) | `make synth LAYOUT=1`, `make synth UNIT=bdt_adm_queue` |
+| Clock at the ASAP7 slow corner, before placement, full size | worst setup slack -842.3 ps at 1876 ps, total negative slack -1,420,644 ps, in the S1 scan (path groups below) | 533 MHz | `make synth` on 14bafcf |
+| Clock at the ASAP7 slow corner, before placement, layout size | worst setup slack -700.4 ps at 1876 ps, in the S1 scan (path groups below) | 533 MHz | `make synth LAYOUT=1` on 14bafcf |
+| Cells and area after synthesis, full size | 566,102 cells and 67,115 um2, of which 8,051 um2 sequential, 377,587 cells in the 16 admission queues, in 85.4 minutes at two cores on a loaded machine | | `make synth` on 14bafcf |
+| Cells of one admission queue of 12 entries | 23,776 in the layout size, 23,056 synthesized alone | about 12,000 (design review, Q4) | `make synth LAYOUT=1`, `make synth UNIT=bdt_adm_queue`, both on 14bafcf |
 | Tests of `dv/regression.list` | 191 passed and 1 failed of 192 with coverage on, the failure being formal_sim / starved_pair, the listed counterexample of the 48-cycle latency (known issues) | every test passes | `make test` |
 | Hinted wake in an idle domain to `clk_en_o` | 2 cycles worst over 219 cases, alone, beside busy neighbours and in parallel | at most 2 cycles | `make test` (top / hint_wake_latency) |
 | Wait of an urgent module shared by two domains that each fit it once but not twice | 25 cycles worst, at the bound of the interface, Section 7.12 | within that bound | `make test` (top_cfg / v1_alternate_acceptance) |
@@ -141,7 +141,7 @@ given as bench / test.
 | Grant latency at 4 domains and 6 entries | not met for every request: a request behind another starved request is still open after 48 cycles at aging threshold 39, and no threshold is known at which every request meets 48 cycles; the class of the interface, Section 7.12, is restated per request (*T* + 9 x *Q* <= 39) and its proof is open (known issues) | at most 48 cycles, proved to depth 60 | `make formal` (latency_pair, latency_bound, latency_zero) |
 | Last wake of all 64 modules from deep idle | 36 cycles from demand to `clk_en_o` | within the bound of the interface, Section 7.12 | `make test` (top / wake_all_64) |
 | Progressive walk, first grant to `available_o` | 20 cycles for an L2 bank, 14 for the vector register file | as the interface, Section 10.5 | `make test` (top / prog_walk) |
-| Gate-level netlist of the layout size from unknown register values | 1 passed, 0 failed, 17,954 checks: every bit of every control output known in every cycle from reset, register reset values and read-back, a commit with its interrupt, wakes on demand and hint, all 19 modules woken under the budgets, telemetry peaks equal to the steps seen at the ports, and the release 1.0 `ID` word; netlist of the released tree, compiled in 21 s and run in 45 s in Icarus | every control output known after reset | `make gate` |
+| Gate-level netlist of the layout size from unknown register values | 1 passed, 0 failed, 17,954 checks: every bit of every control output known in every cycle from reset, register reset values and read-back, a commit with its interrupt, wakes on demand and hint, all 19 modules woken under the budgets, telemetry peaks equal to the steps seen at the ports, and the release 1.0 `ID` word; netlist of 8b25bfe, compiled in 21 s and run in 45 s in Icarus | every control output known after reset | `make gate` |
 | Budgets per cycle and per window in every domain | never exceeded in any test (independent checkers), and every scan equal to a plain scan of the rules in every cycle of every test (assertion `ScanMatchesRules`) | never | `make test` |
 | Configuration change while transitions are pending | every pending request granted once under the new set, budgets held across the swap, both builds | as review O5 | `make test` (top / cfg_o5_commit_pending, top_reduced / cfg_o5_commit_pending) |
 | Line and branch coverage of the RTL | 99.9% of lines and 99.4% of branches over the 191 tests that passed, every cover point hit, with the exclusions of `dv/coverage_exclusions.list` | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
@@ -149,8 +149,8 @@ given as bench / test.
 | Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, in 526 s at eight jobs in one `.ci/run` on a clean clone (a table of deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | `make mutants` |
 
 The worst setup path of each pipeline group at the slow corner is given
-below, before placement, with an ideal clock, no wire parasitics and input
-and output delays of 20% of the period. The report cuts the path from
+below for 14bafcf, before placement, with an ideal clock, no wire
+parasitics and input and output delays of 20% of the period. The report cuts the path from
 `rst_ni`, because the reset net is not buffered before placement.
 
 | Path group | Full size (`make synth`) | Layout size (`make synth LAYOUT=1`) |
@@ -210,28 +210,28 @@ exceeded, and the budget property is proved at the formal size, but the
 release misses the clock target and the latency proof is incomplete (known
 issues below).
 
-The table lists what was run on the released tree, with its make target.
-The regression, coverage, formal and mutant figures are those of one
-`.ci/run` on a clean clone with an empty HOME, which took 1,436 s (24
-minutes) in all on the 8-core machine: setup 2 s, lint and elaboration
-98 s, regression 810 s, then mutants 526 s with coverage beside them,
-while the formal CI set ran in the background for 1,194 s. Synthesis and
-the gate-level check were run on the tree before the full adder and the
-4:2 compressor of the queue moved into the package, a move across which
-eqy proved the queue of twelve entries unchanged.
+The table lists the last run of each check, with the commit it was run on
+and its make target. The regression, coverage, formal and mutant figures
+are those of one `.ci/run` on a clean clone with an empty HOME, which took
+1,436 s (24 minutes) in all on the 8-core machine: setup 2 s, lint and
+elaboration 98 s, regression 810 s, then mutants 526 s with coverage beside
+them, while the formal CI set ran in the background for 1,194 s. The RTL of
+8b25bfe differs from that of 42249b1 only in the full adder and the 4:2
+compressor of the queue, which moved into the package in between, and eqy
+proved the queue of twelve entries unchanged across that move.
 
-| Check | Result on the released tree | Target |
-|---|---|---|
-| Lint, both builds | passed | `make lint` |
-| Elaboration, both builds | passed | `make elab` |
-| Regression with coverage | 191 passed, 1 failed (formal_sim / starved_pair, the listed latency counterexample), 810 s | `make test COVERAGE=1` |
-| Coverage | lines 99.9%, branches 99.4%, every cover point hit | `make coverage` |
-| Formal CI set | 81 of 81 tasks passed in 1,179 s at six jobs beside the other stages; the undecided and failing tasks of the full run are listed in `dv/formal/known_failures.list` | `make formal-ci` |
-| Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, 526 s at eight jobs | `make mutants` |
-| Synthesis, layout size | 152,509 cells, 18,129 um2, worst setup slack -700.4 ps before placement (S1 scan and heads, as in the path table), 33.6 minutes at two cores | `make synth LAYOUT=1` |
-| Synthesis, full size | not rerun on the released tree; the figures above are of the tree before the tick and read copies | `make synth` |
-| Layout | not finished (known issues) | `make pnr` |
-| Gate-level check | 1 passed, 0 failed, 17,954 checks, every control output known from reset | `make gate` |
+| Check | Result | Commit | Target |
+|---|---|---|---|
+| Lint, both builds | passed | 42249b1 | `make lint` |
+| Elaboration, both builds | passed | 42249b1 | `make elab` |
+| Regression with coverage | 191 passed, 1 failed (formal_sim / starved_pair, the listed latency counterexample), 810 s | 42249b1 | `make test COVERAGE=1` |
+| Coverage | lines 99.9%, branches 99.4%, every cover point hit | 42249b1 | `make coverage` |
+| Formal CI set | 81 of 81 tasks passed in 1,179 s at six jobs beside the other stages; the undecided and failing tasks of the full run are listed in `dv/formal/known_failures.list` | 42249b1 | `make formal-ci` |
+| Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, 526 s at eight jobs | 42249b1 | `make mutants` |
+| Synthesis, layout size | 152,509 cells, 18,129 um2, worst setup slack -700.4 ps before placement (S1 scan and heads, as in the path table), 33.6 minutes at two cores | 8b25bfe | `make synth LAYOUT=1` |
+| Synthesis, full size | the figures of the measured results, without the stuck tick and read copies of the settings | 14bafcf | `make synth` |
+| Layout | not finished (known issues) | none | `make pnr` |
+| Gate-level check | 1 passed, 0 failed, 17,954 checks, every control output known from reset | 8b25bfe | `make gate` |
 
 ## Known issues
 
@@ -263,16 +263,16 @@ Each line is a known issue of the design as it stands, with its reason.
 - One admission queue of 12 entries is 23,776 cells, about twice the
   budget of 12,000 cells of the design review (Q4). Most of it is the four
   checks per scan slot, each a 4:2 compression and a 13-bit sign.
-- No layout has finished. The layout size is 152,414 cells after
-  synthesis, so `make pnr` lays it out unit by unit (`UNIT=<module>`). Two
-  layouts of the admission queue alone (about 23,000 cells) were started;
-  the first was stopped in clock tree synthesis at about -585 ps, and the
-  second, on a machine at load average 20 to 80, was still in the timing
-  repair of clock tree synthesis after 2.5 hours at -557 ps worst setup
-  slack. A unit alone takes the SDC's port delays of 20% of the period on
-  its internal ports, which makes paths between units look worse than they
-  are. Routed, hold, recovery and removal timing of the block are not
-  known. The layout is listed after two attempts, with the best figure.
+- No layout has finished, and `make pnr` lays the layout size out unit by
+  unit (`UNIT=<module>`). Two layouts of the admission queue alone (about
+  23,000 cells) were started; the first was stopped in clock tree
+  synthesis at about -585 ps, and the second, on a machine at load average
+  20 to 80, was still in the timing repair of clock tree synthesis after
+  2.5 hours at -557 ps worst setup slack. A unit alone takes the SDC's
+  port delays of 20% of the period on its internal ports, which makes
+  paths between units look worse than they are. Routed, hold, recovery and
+  removal timing of the block are not known. The layout is listed after
+  two attempts, with the best figure.
 - The gate-level check runs with zero-delay cell models and no timing
   checks, and its one test does not exercise the droop loop, stuck-hint or
   access flags, a rejected commit or a progressive reversal.
@@ -280,8 +280,8 @@ Each line is a known issue of the design as it stands, with its reason.
   cut the fanout of the two nets that missed before placement at full size
   (activity monitors -411.6 ps, APB read -68.3 ps). Their effect has not
   been measured at full size, so the full-size figures in the path table
-  are those of the design without them. At the layout size the released
-  tree gives the same worst slack as before (-700.4 ps, `make synth
+  are those of the design without them. At the layout size, 8b25bfe
+  gives the same worst slack as 14bafcf (-700.4 ps, `make synth
   LAYOUT=1`), with the activity monitors at +1,140.2 ps and the APB read
   at +562.8 ps.
 - The requirement that every request is granted within 48 cycles is not
