@@ -490,7 +490,8 @@ sum inside the budgets while the current at the pins exceeds them.
      - Cover
    * - C1
      - Full build, L2 bank 60 at a count of 2 with a weight of 10 in its one
-       enabled domain 0, whose budgets are ``up`` = ``down`` = 16. Its first
+       enabled domain 0, whose budgets are ``up`` = ``down`` = 16, and
+       budgets of 255 per cycle and 1023 per window in every other domain. Its first
        OFF step switches sub-entries 1 to 5. Its second switches sub-entry 0
        alone, a real step of -2, and is charged -10, so S1 accepts ONs of
        modules 36, 37 and 45 (+26) beside it with a charged sum of 16. The
@@ -514,3 +515,19 @@ sum inside the budgets while the current at the pins exceeds them.
      - top / prog_charge_window, with the real-current checker of the
        top-level testbench; assertions ``SuffixMaxMatchesHistory`` and
        ``SuffixMinMatchesHistory`` of the window
+
+Since every entry of a sequenced module is shared, a pair load can no
+longer change the class of an entry, and the class change of case Q2 does
+not arise. A pair load still changes candidates, which case Q2 covers with
+the same reload.
+
+The changed rules were then worked through again with concrete cases: a
+mix of certain, shared and sequenced entries in one scan, the urgent path,
+both histories across a fallback switch and a commit, the two fit bits
+around a pair load, a sequenced module shared between domains, reversals in
+mid-walk, the counts 1 and *P*, the telemetry ramps, the grant bound and the
+validation codes 3, 4 and 7. Every rule is at least as strict as before, no
+step of a valid configuration is refused for good, and no further fault was
+shown. The reading found terms that still spoke of one exact step, and the
+specification now uses the term sequenced module for the range charge
+throughout.

@@ -9,10 +9,11 @@ The governor sits beside one compute cluster and decides, every cycle, which
 of its gateable modules may start or stop their clocks. Each module draws
 current from one to four power-pin domains. A domain admits clock-gating
 transitions only while the signed sum of their weights stays inside the
-domain's per-cycle budgets and its 8-cycle window budgets. A transition whose
-current in a domain is known only within a range, because its module is
-shared with other domains or gates progressively, is charged as that range,
-so the current step at every pin group is bounded by construction.
+domain's per-cycle budgets and its 8-cycle window budgets. A transition is
+charged as the range of current it can draw, which is wider than one weight
+while another domain may still refuse it or when it switches part of a
+progressive module, so the current step at every pin group is bounded by
+construction.
 
 Demand and predecode hints from the cluster ask for modules to wake, and decay
 counters ask for idle modules to gate off. Every pending transition passes a
@@ -296,7 +297,7 @@ from a register, except ``prdata_o``, ``pready_o`` and ``pslverr_o`` (Section
 ``rst_ni`` is the only reset and covers the whole block, including the APB4
 slave. While it is low every module is OFF, ``clk_en_o``, ``sub_clk_en_o``
 and ``available_o`` are low, ``throttle_o`` is none, no request is pending,
-the window history is zero, every flag and counter is clear, ``pready_o`` is
+both window histories are zero, every flag and counter is clear, ``pready_o`` is
 low, and the active and shadow configurations hold ``RESET_CONFIG``
 (Section 11.7). An APB transfer is accepted from the first cycle after
 ``rst_ni`` rises (Section 11.1). Demand and hints seen in that first cycle
@@ -569,10 +570,11 @@ in which its entry is enabled. A candidate is **pending** in cycle *t* when its
 module has a request in ``req(t)`` and is not in flight in *t*.
 
 A pending entry is **certain** when its module has exactly one enabled domain
-and is not a progressive module of Section 10.8, and **shared** otherwise.
-An entry of a progressive module is therefore shared even with one enabled
-domain, because its steps differ in size and the real current of a step is
-known only up to the entry's weight. With *w* the entry's weight in that
+and is not a sequenced module (Section 10.1), and **shared** otherwise. An
+entry of a sequenced module is shared at every count and with any number of
+enabled domains, because its weight is only required to cover the largest of
+its steps (Section 10.8), so the real current of a step is known only up to
+that weight. With *w* the entry's weight in that
 domain, its contribution to the domain's bounds is given below. The weight of an entry
 is its weight in the active set, except for a progressive module of the full
 build, whose entries carry its effective weights (Sections 10.1 and 10.8).
@@ -658,30 +660,32 @@ in the domain, each with its entry's weight *w*:
      - Direction
      - *hU*
      - *hL*
-   * - not progressive
+   * - not sequenced
      - ON
      - +w
      - +w
-   * - not progressive
+   * - not sequenced
      - OFF
      - -w
      - -w
-   * - progressive (Section 10.8)
+   * - sequenced (Section 10.1)
      - ON
      - +w
      - 0
-   * - progressive (Section 10.8)
+   * - sequenced (Section 10.1)
      - OFF
      - 0
      - -w
 
-A granted shared module switches its whole current in every domain, so its
-step is exact once granted. A progressive step switches between one and
-*P* - *c* + 1 sub-entries (Section 10.2), so only its range is known. The
-real step of the domain in *c* lies in *hL(c)* to *hU(c)*, and the windows
-charged against the budgets are any 8 consecutive values of *hU* on the upper
-side and of *hL* on the lower side. In a domain without an enabled entry of
-a progressive module both steps equal the exact step *h(c)*.
+A granted module that is not sequenced switches its whole current in every
+enabled domain, so its step is exact once granted. A step of a sequenced
+module switches one sub-entry or, in the last step, *P* - *c* + 1 of them
+(Section 10.2), and its weight only bounds the largest, so only its range is
+known. The real step of the domain in *c* lies in *hL(c)* to *hU(c)*, and the
+windows charged against the budgets are any 8 consecutive values of *hU* on
+the upper side and of *hL* on the lower side. In a domain without an enabled
+entry of a sequenced module both steps equal the exact step *h(c)*, the
+signed sum of the weights of the modules granted in *c*.
 
 When S1 runs in cycle *t*, the steps *hU(t)* and *hL(t)* that S2 makes in the
 same cycle are already fixed by registered state (the accept bits of every
@@ -771,11 +775,11 @@ A lone hint in an idle domain skips the request register and the scan. In
 each cycle *t* - 1, every domain registers, per entry, a **fit** bit that
 holds when the entry is a candidate, the domain is not frozen, not on
 fallback and not held, the entry's weight (Section 7.3) is at most ``up``,
-the weight plus *SU* of cycle *t* - 1, taken with the steps *hU(t - 1)*
-and *hL(t - 1)*, is at most ``window_up``, and the lower contribution of an
-ON step of the entry (the weight, or 0 for a progressive module, Section
-7.3) plus *SL* of cycle *t* - 1, taken the same way, is at least minus
-``window_down``. The bypass also needs an empty S2 in the domain, so both
+the weight plus *SU* of cycle *t* - 1 is at most ``window_up``, and the
+module's contribution to *hL* of an ON step (Section 7.6, the weight or 0 for
+a sequenced module) plus *SL* of cycle *t* - 1 is at least minus
+``window_down``, with *SU* taken with *hU(t - 1)* and *SL* with
+*hL(t - 1)*. The bypass also needs an empty S2 in the domain, so both
 steps of cycle *t* are 0 and the windows of cycle *t* are covered by *SU* and
 *SL* of cycle *t* - 1. The lower check fails only when the history is deeper
 than the normal ``window_down`` allows, which a fallback set with a larger
@@ -817,7 +821,7 @@ Later requests come after it and join them only through the age limit
 below.
 
 An urgent module's domains admit nothing else. Their last non-zero step is
-the one S2 makes in the first urgent cycle *u*, so after at most six exact
+the one S2 makes in the first urgent cycle *u*, so after at most six further
 steps the window histories hold only zeros and the module is accepted by
 cycle *u* + 7 and granted by *u* + 8, because every weight fits every budget
 alone. The next request in the order is eligible and urgent one cycle later.
@@ -848,7 +852,7 @@ requests of its modules out of the order, and they are not counted in *Q*.
 A freeze that ends puts such a request back ahead of it, and a freeze that
 starts can stop an urgent module after part of its slot, so that the module
 needs a second slot later. A sensor fault only selects the fallback budgets,
-which every enabled weight fits alone (Section 11.4, code 4), so the urgent
+which every enabled weight fits alone (Section 11.4, codes 4 and 7), so the urgent
 slot is as above. A fault matters only through the freeze that it lifts or
 that its clear restores.
 
@@ -872,8 +876,8 @@ following class: the formal floorplan, every weight, budget, enable and
 queue order free within the validation rules of Section 11.4 (shared
 modules included), the fallback budgets selected freely in every cycle,
 every module requesting at most once in the interval (each step of the
-progressive row being one request), and no freeze, commit, scan reload or
-withdrawn request.
+progressive row being one request), and no freeze, commit, scan reload, ``AGING`` write
+or withdrawn request.
 
 No aging threshold is known for which every request of this class meets
 the target. With every weight at its budgets each grant closes its domains
@@ -1235,8 +1239,8 @@ lists its ports.
 The L2 banks and the vector register file are split into sub-entries, each
 with its own sub-clock enable, so that the current step of starting or
 stopping one of them is spread over several admission steps. Every step is
-one request and one grant of the module's entries, charged the entry's
-weight in each domain. Steps switch sub-entries on in ascending order and
+one request and one grant of the module's entries, charged as the range
+from 0 to the entry's weight in each domain (Section 10.8). Steps switch sub-entries on in ascending order and
 off in descending order. ``clk_en_o`` follows sub-entry 0. Available rises
 only after every sub-entry has been on for the settle time, and falls before
 the first sub-entry is switched off.
@@ -1316,7 +1320,8 @@ pair from its first step to its last, and so does a walk down.
 
 The load while idle on changes no output, because every sub-entry below *P*
 is on in ON whatever the count. It bounds the time for which a module keeps
-an old pair, since a module that is accessed in every cycle, or woken again
+an old pair, unless hints keep reversing the walks of a module with a
+residency of 0 (Section 10.8), since a module that is accessed in every cycle, or woken again
 by its wake latch before it reaches rest, still spends a cycle idle on once
 its walk up is complete and S2 has nothing of it in flight. A module that
 walked up at one pair can therefore walk down at a later one.
@@ -1337,8 +1342,9 @@ and of every row in a build without the sequencer, reads zero. The pairs
 leave the availability interface as ``effective_o`` (Section 10.8) and are
 read back through read-only registers of the register unit (Section 11.2).
 
-In the rest of this section *c* is the effective count of a module in a used
-row with *P* of 2 or more in the full build. A module with *c* = 1 switches
+A module of a used row with *P* of 2 or more in the full build is a
+**sequenced module**. In the rest of this section *c* is the effective count
+of a sequenced module. A module with *c* = 1 switches
 all *P* sub-entries in one step and gates as a single entry. Every other
 module behaves as a module with *c* = 1, for which the rules below reduce to
 those of Sections 5.2 and 7.2.
@@ -1588,8 +1594,8 @@ Section 11.3 in the full build (3 for the vector register file and 2 for an
 L2 bank) and the whole-module weights (12) in the reduced build. The package
 constant ``DefaultConfig`` is the whole-module set.
 
-In the full build every step of a progressive module in a used row with *P*
-of 2 or more is charged, in each domain whose slot has its effective enable
+In the full build every step of a sequenced module (Section 10.1) is
+charged, at every count, in each domain whose slot has its effective enable
 set, the effective weight *w* of that slot (Section 10.1) as a range: an ON
 step from 0 to +w and an OFF step from -w to 0, never the entry enable or
 weight of the active set. This holds in every place that uses a weight: the
@@ -1598,14 +1604,14 @@ checks of S1, where every entry of the module is shared (Sections 7.3 and
 fit bits of the bypass (Section 7.11) and the telemetry of the steps
 (Section 11.5), and the effective enables also decide the candidates and the
 classes of Section 7.3. Every other entry is charged its weight in the active
-set, and in the reduced build a progressive module gates as a single entry
-with an exact step.
+set, and a module of a used row with *P* = 1, like every progressive module
+of the reduced build, gates as a single entry with an exact step.
 
 The enables are part of the pair because a commit can enable a disabled entry
 of a module that is walking. With the enables taken from the active set, an
 L2 bank in domains A and B that walked up at count 2 with weights 10 and 0
-and entry B disabled becomes a shared module charged 0 in B when a commit
-enables B at weight 10. Its first OFF step switches sub-entries 1 to 5, 10
+and entry B disabled is charged 0 in B when a commit enables B at
+weight 10. Its first OFF step switches sub-entries 1 to 5, 10
 units in B, at a charge of 0. With the enables in the pair, that step is
 charged under the set in which B was disabled, where the bank's draw in B is
 not counted by the budget, and the bank's next walk is charged under the new
@@ -2298,7 +2304,7 @@ not at rest at the swap (Section 10.8).
    * - [5 x *j* + 4 : 5 x *j*], *j* = 0 to 3
      - ``WEIGHT``\ *j*
      - entry weight in ``RESET_CONFIG``
-     - Weight charged to each step in the *j*-th of the module's domains, counted in ascending domain number (Section 2.1); 0 for *j* at or above the module's number of domains
+     - Weight that bounds each step in the *j*-th of the module's domains, counted in ascending domain number (Section 2.1); 0 for *j* at or above the module's number of domains
    * - [23:20]
      - ``COUNT``
      - ``RESET_CONFIG.sub_count[r]``
@@ -2496,8 +2502,8 @@ in cycle *t* shows the events of every cycle up to *t* - 2.
      - The lower step *hL(t)* of Section 7.6 made by S2 in *t*
      - Takes -*hL(t)* when it is larger
 
-``RAMP_UP`` and ``RAMP_DOWN`` therefore hold the largest upper and the
-largest lower step charged to the domain's budgets, in weight units, and never exceed
+``RAMP_UP`` and ``RAMP_DOWN`` therefore hold the largest upper step and the
+deepest lower step charged to the domain's budgets, in weight units, and never exceed
 ``NUM_ENTRIES`` x 31. Bits [31:16] of both are reserved. A module granted
 with a bypass is counted in the step like any other grant, and is never
 counted as denied.
@@ -2581,7 +2587,7 @@ requirements name.
    * - Sub-entry count outside 1 to the map's count
      - Commit rejected with code 6 and the row, active set unchanged
    * - Budget tightened mid-window
-     - The window keeps its real history, so admission pauses until the history fits
+     - The window keeps its charged histories, so admission pauses until the history fits
 
 13. Targets
 ===========
