@@ -1633,9 +1633,10 @@ can model each sub-entry of a row as drawing *u* weight units in each domain
 of the module. A committed pair (*c*, *w*) covers its steps when
 *w* >= (*P* - *c* + 1) x *u*, and with covering pairs in every committed set
 the real step of every grant, the number of sub-entries it switches times
-*u*, lies inside the range charged to it. A step of one sub-entry at *c* < *P*
-draws less than *w*, and because it is charged as a range and not as *w*, an
-OFF step never offsets in a sum more current than it removes, nor an ON step
+*u*, lies inside the range charged to it. A step can draw less than *w*, every
+step but the last at *c* < *P* and any step whose weight is above its
+covering value, and because it is charged as a range and not as *w*, an OFF
+step never offsets in a sum more current than it removes, nor an ON step
 less than it adds.
 
 For example, an L2 bank (*P* = 6) walks at *c* = 2 with a weight of 10 in
