@@ -33,7 +33,8 @@ them in the same cycle or by none.
 - Domain admission engine: 16 queues of up to 12 entries, a request register
   then two stages, separate up and down budgets per cycle and per 8-cycle
   window with 5-bit weights, interval accounting for modules shared between
-  domains, a worst-suffix window check with the same-cycle S2 step taken
+  domains and for the steps of progressive modules, upper and lower window
+  histories with a worst-suffix check and the same-cycle S2 steps taken
   exactly, atomic multi-domain grant, aging with per-domain urgent
   candidates, freeze and fallback inputs, and an idle-domain bypass for
   hints. Each queue scans in position order: the order copy is held rotated
@@ -47,7 +48,9 @@ them in the same cycle or by none.
   down in descending order, and reverse cleanly partway through. The count
   of steps is programmable from 1 to the wired count, and a module takes
   its count, step enables and step weights together, only while it is fully
-  off or idle in ON.
+  off or idle in ON. Each step is charged as a range from 0 to its weight,
+  because the weight only bounds the largest step, so a step of one
+  sub-entry never offsets more current of other modules than it draws.
 - Droop loop per domain: parity, range, stuck and missing checks, median of
   three, persistence, three throttle levels with hysteresis, freeze of the
   domain's admission, and fallback budgets on a sensor fault.
