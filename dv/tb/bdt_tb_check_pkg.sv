@@ -96,6 +96,11 @@ package bdt_tb_check_pkg;
     bit          off_req_last2 [MaxModules];
     int unsigned run_length    [MaxModules];
     int unsigned clk_run       [MaxModules];
+
+    // Settle field of the cycle before, and the count loaded at the last ON
+    // grant that completed a wake
+    int unsigned settle_before [MaxModules];
+    int unsigned settle_loaded [MaxModules];
     int          open_record   [MaxModules];
 
     // Progressive modules: position, settle run of the last sub-entry, last step,
@@ -340,6 +345,12 @@ package bdt_tb_check_pkg;
       return (settle == 0) ? 1 : settle;
     endfunction
 
+    // The grant of cycle g shows at the ports in g + 1 and loads the field in
+    // force in g. A later write does not change the settle under way.
+    function void load_settle(input int unsigned m);
+      settle_loaded[m] = settle_before[m];
+    endfunction
+
     // ========================================================================
     // Restart at reset: empty history, every module OFF
     // ========================================================================
@@ -370,6 +381,8 @@ package bdt_tb_check_pkg;
         off_req_last2[m] = 1'b0;
         run_length[m]    = 0;
         clk_run[m]       = 0;
+        settle_before[m] = settle_of(m);
+        settle_loaded[m] = settle_of(m);
         open_record[m]   = -1;
         pos_last[m]      = 0;
         top_run[m]       = 0;
@@ -469,6 +482,7 @@ package bdt_tb_check_pkg;
         end
         rise = clk_en[m] && !clk_last[m];
         fall = !clk_en[m] && clk_last[m];
+        if (rise) load_settle(m);
 
         // Gating state from the ports
         if (!clk_en[m]) begin
@@ -478,15 +492,15 @@ package bdt_tb_check_pkg;
           state = GateOn;
           if (state_last[m] == GateOff) begin
             fail($sformatf("available_o[%0d] rose with clk_en_o", m));
-          end else if (state_last[m] == GateWaking && clk_run[m] + 1 != settle_of(m) + 1) begin
+          end else if (state_last[m] == GateWaking && clk_run[m] + 1 != settle_loaded[m] + 1) begin
             fail($sformatf("available_o[%0d] rose after %0d cycles of clk_en_o, settle is %0d",
-                           m, clk_run[m], settle_of(m)));
+                           m, clk_run[m], settle_loaded[m]));
           end
         end else if (state_last[m] == GateOff || state_last[m] == GateWaking) begin
           state = GateWaking;
-          if (clk_run[m] + 1 > settle_of(m)) begin
+          if (clk_run[m] + 1 > settle_loaded[m]) begin
             fail($sformatf("available_o[%0d] still low %0d cycles after clk_en_o rose, settle %0d",
-                           m, clk_run[m] + 1, settle_of(m)));
+                           m, clk_run[m] + 1, settle_loaded[m]));
           end
         end else begin
           state = GateParking;
@@ -561,6 +575,7 @@ package bdt_tb_check_pkg;
         avail_last2[m]   = avail_last[m];
         avail_last[m]    = available[m];
         clk_last[m]      = clk_en[m];
+        settle_before[m] = settle_of(m);
       end
 
       // Budgets. A step changes clk_en_o two cycles after S1 accepted it, and S1
@@ -817,6 +832,7 @@ package bdt_tb_check_pkg;
         last_step[m]    = now;
         last_step_up[m] = up;
       end
+      if (up && position == count) load_settle(m);
 
       // Gating state
       wake_last = demand_last[m];
@@ -835,9 +851,9 @@ package bdt_tb_check_pkg;
         unique case (state_last[m])
           GateOff: fail($sformatf("available_o[%0d] rose with the first sub-entry", m));
           GateWaking: begin
-            if (top_run[m] != settle_of(m)) begin
+            if (top_run[m] != settle_loaded[m]) begin
               fail($sformatf("available_o[%0d] rose %0d cycles after the last sub-entry, settle is %0d",
-                             m, top_run[m], settle_of(m)));
+                             m, top_run[m], settle_loaded[m]));
             end
           end
           GateParking: begin
@@ -864,9 +880,9 @@ package bdt_tb_check_pkg;
             if (down) fail($sformatf("module %0d switched sub-entry %0d off while walking up", m,
                                      position));
             if (!up && position < count && park_last[m] && !on_req_last[m]) state = GateParking;
-            if (!up && position == count && top_run[m] + 1 > settle_of(m)) begin
+            if (!up && position == count && top_run[m] + 1 > settle_loaded[m]) begin
               fail($sformatf("available_o[%0d] still low %0d cycles after the last sub-entry, settle %0d",
-                             m, top_run[m] + 1, settle_of(m)));
+                             m, top_run[m] + 1, settle_loaded[m]));
             end
           end
           default: begin
@@ -1015,6 +1031,7 @@ package bdt_tb_check_pkg;
       avail_last[m]    = available;
       clk_run[m]       = clk_en ? clk_run[m] + 1 : 0;
       clk_last[m]      = clk_en;
+      settle_before[m] = settle_of(m);
     endfunction
 
     // ========================================================================
