@@ -159,10 +159,11 @@ module bdt_avail
       localparam int unsigned SettleWidth = $bits(module_cfg_i[m].settle);
 
       logic [SettleWidth:0] settled_q;
-      logic [SettleWidth:0] settle_min;
+      logic [SettleWidth:0] settle_load;
+      logic [SettleWidth:0] settle_min_q;
 
-      assign settle_min = (module_cfg_i[m].settle == '0) ? (SettleWidth + 1)'(1)
-                                                         : (SettleWidth + 1)'(module_cfg_i[m].settle);
+      assign settle_load = (module_cfg_i[m].settle == '0) ? (SettleWidth + 1)'(1)
+                                                          : (SettleWidth + 1)'(module_cfg_i[m].settle);
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -171,6 +172,16 @@ module bdt_avail
           settled_q <= '0;
         end else if (settled_q != '1) begin
           settled_q <= settled_q + 1'b1;
+        end
+      end
+
+      // Settle taken at the grant of the last step, because a later write of
+      // the field does not change the settle under way
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          settle_min_q <= '0;
+        end else if (grant_i[m] && grant_on_i[m] && completes) begin
+          settle_min_q <= settle_load;
         end
       end
 
@@ -197,7 +208,7 @@ module bdt_avail
       `BDT_ASSERT(ClockFollowsFirstSubEntry, clk_en_o[m] == sub_clk_en_o[Row][0])
       `BDT_ASSERT(AvailableNeedsEverySubClock,
                   available_o[m] |-> &sub_clk_en_o[Row][SubCount-1:0])
-      `BDT_ASSERT(AvailableAfterSettle, $rose(available_o[m]) |-> settled_q >= settle_min)
+      `BDT_ASSERT(AvailableAfterSettle, $rose(available_o[m]) |-> settled_q >= settle_min_q)
       `BDT_ASSERT(PairLoadsOnlyWhenIdle, effective_o[Row] == pair_before_q || load_before_q)
       `BDT_ASSERT(PairHeldThroughStep, !grant_i[m] || effective_o[Row] == pair_before_q)
       `BDT_ASSERT(PairChangeFlagged,

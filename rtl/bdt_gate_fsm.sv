@@ -174,6 +174,7 @@ module bdt_gate_fsm
   localparam int unsigned FullWidth = $bits(settle_t) + 1;
 
   logic     [FullWidth-1:0] full_cycles_q;
+  settle_t                  settle_granted_q;
   request_t                 granted;
 
   assign granted = '{valid: 1'b1, dir: dir_e'(grant_on_i)};
@@ -185,6 +186,17 @@ module bdt_gate_fsm
       full_cycles_q <= '0;
     end else if (full_cycles_q != '1) begin
       full_cycles_q <= full_cycles_q + 1'b1;
+    end
+  end
+
+  // The settle check uses the count loaded at the grant, not the field. The
+  // field can be rewritten while the module settles and does not change the
+  // settle under way.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settle_granted_q <= '0;
+    end else if (grant_on && completes_i) begin
+      settle_granted_q <= settle_load;
     end
   end
 `endif
@@ -206,7 +218,7 @@ module bdt_gate_fsm
   `BDT_ASSERT(AvailableNeedsClock, available_o |-> clk_en_o)
   `BDT_ASSERT(AvailableOnlyWhenFull, available_o |-> full_i)
   `BDT_ASSERT(AvailableAfterSettle,
-              $rose(available_o) |-> full_cycles_q >= FullWidth'(settle_load))
+              $rose(available_o) |-> full_cycles_q >= FullWidth'(settle_granted_q))
   `BDT_ASSERT(AvailableFallsBeforeClock,
               available_o |=> (clk_en_o && full_i) ##1 (clk_en_o && full_i) ##1 (clk_en_o && full_i))
   `BDT_ASSERT(SettleOnlyWhenFull,
