@@ -526,11 +526,15 @@ module bdt_avail_tb
   // Random stimulus
   // ==========================================================================
 
+  function automatic settle_t draw_settle();
+    return ($urandom_range(3, 0) == 0) ? settle_t'($urandom_range(63, 0))
+                                       : settle_t'($urandom_range(4, 0));
+  endfunction
+
   function automatic void random_settle();
     for (int unsigned m = 0; m < NumModules; m++) begin
       cfg[m]        = DefaultModuleCfg;
-      cfg[m].settle = ($urandom_range(3, 0) == 0) ? settle_t'($urandom_range(63, 0))
-                                                  : settle_t'($urandom_range(4, 0));
+      cfg[m].settle = draw_settle();
     end
   endfunction
 
@@ -559,14 +563,15 @@ module bdt_avail_tb
         demand_left[m]--;
         hint[m] = ($urandom_range(999, 0) < hint_per_mille);
         idle[m] = ($urandom_range(999, 0) < idle_per_mille);
+        if ($urandom_range(99, 0) == 0) cfg[m].settle = draw_settle();
       end
       random_counts(count_per_mille);
       tick();
     end
   endtask
 
-  // The settle check of the gating state machine reads the live
-  // configuration, so the settle field changes only under reset.
+  // The settle field is also redrawn in random cycles, as software may write
+  // it while a module settles.
   task automatic test_random();
     while (cycle < RandomCycles) begin
       random_admission();

@@ -236,11 +236,15 @@ module bdt_gate_tb
   // Random stimulus
   // ==========================================================================
 
+  function automatic settle_t draw_settle();
+    return ($urandom_range(3, 0) == 0) ? settle_t'($urandom_range(63, 0))
+                                       : settle_t'($urandom_range(3, 0));
+  endfunction
+
   function automatic void random_settle();
     for (int unsigned g = 0; g < NumGates; g++) begin
       cfg[g]        = DefaultModuleCfg;
-      cfg[g].settle = ($urandom_range(3, 0) == 0) ? settle_t'($urandom_range(63, 0))
-                                                  : settle_t'($urandom_range(3, 0));
+      cfg[g].settle = draw_settle();
     end
   endfunction
 
@@ -267,13 +271,14 @@ module bdt_gate_tb
         demand_left[g]--;
         hint[g] = ($urandom_range(999, 0) < hint_per_mille);
         idle[g] = ($urandom_range(999, 0) < idle_per_mille);
+        if ($urandom_range(99, 0) == 0) cfg[g].settle = draw_settle();
       end
       tick();
     end
   endtask
 
-  // The settle check of the state machine reads the live configuration,
-  // so the settle field changes only under reset.
+  // The settle field is also redrawn in random cycles, as software may write
+  // it while a module settles.
   task automatic test_random();
     while (cycle < RandomCycles) begin
       random_admission();

@@ -795,6 +795,7 @@ module bdt_tb_top
   `include "bdt_tb_cfg_tests.svh"
   `include "bdt_tb_pair_tests.svh"
   `include "bdt_tb_queue_tests.svh"
+  `include "bdt_tb_settle_tests.svh"
 
   // ==========================================================================
   // Run-time setup
@@ -1049,6 +1050,8 @@ module bdt_tb_top
   `BDT_TEST("prog_reversal_off", test_prog_reversal_off)
   `BDT_TEST("l5_commit_count", test_l5_commit_count)
   `BDT_TEST("prog_off_dropped_by_freeze", test_prog_off_dropped_by_freeze)
+  `BDT_TEST("settle_waking", test_settle_waking)
+  `BDT_TEST("settle_progressive", test_settle_progressive)
   `BDT_TEST("cfg_o5_commit_pending", test_cfg_o5_commit_pending)
   `BDT_TEST("cfg_l3_busy_refusal", test_cfg_l3_busy_refusal)
   `BDT_TEST("cfg_reject_order", test_cfg_reject_order)
