@@ -36,6 +36,9 @@ package bdt_adm_model_pkg;
     local int                effective_weight[MaxDomains][MaxEntries];
     // Modules whose bypass uses the fit bits taken under the active set
     local bit                fit_select      [MaxModules];
+    // Progressive modules whose steps are charged as a range, none unless the
+    // bench names them
+    local bit                progressive     [MaxModules];
     local age_t              aging_threshold;
 
     // ========================================================================
@@ -44,8 +47,9 @@ package bdt_adm_model_pkg;
 
     local bit                accept_q        [MaxDomains][MaxEntries];
     local dir_e              accept_dir_q    [MaxDomains][MaxEntries];
-    // history_q[d][0] is h(t-1)
-    local int                history_q       [MaxDomains][HistoryDepth];
+    // Upper and lower steps, [d][0] is hU(t-1) and hL(t-1)
+    local int                history_up_q    [MaxDomains][HistoryDepth];
+    local int                history_low_q   [MaxDomains][HistoryDepth];
     local int unsigned       certain_head_q  [MaxDomains];
     local int unsigned       shared_head_q   [MaxDomains];
     local bit                freeze_q        [MaxDomains];
@@ -85,6 +89,7 @@ package bdt_adm_model_pkg;
       end
       cfg             = '0;
       aging_threshold = '0;
+      for (int m = 0; m < MaxModules; m++) progressive[m] = 1'b0;
       reset();
     endfunction
 
@@ -96,7 +101,10 @@ package bdt_adm_model_pkg;
           fit_q[d][e]        = 1'b0;
           fit_active_q[d][e] = 1'b0;
         end
-        for (int i = 0; i < HistoryDepth; i++) history_q[d][i] = 0;
+        for (int i = 0; i < HistoryDepth; i++) begin
+          history_up_q[d][i]  = 0;
+          history_low_q[d][i] = 0;
+        end
         certain_head_q[d]     = 0;
         shared_head_q[d]      = 0;
         freeze_q[d]           = 1'b0;
@@ -165,6 +173,13 @@ package bdt_adm_model_pkg;
       effective_weight[d][e] = int'(weight);
     endfunction
 
+    // Module of a used progressive row with two or more sub-entries in the full
+    // build. Its entries are shared whatever their enabled domains, and its
+    // steps are charged 0 to +w ON and -w to 0 OFF.
+    function void set_progressive(int unsigned m, bit value);
+      if (m < MaxModules) progressive[m] = value;
+    endfunction
+
     // Set before clock() for the cycle after a module's pair changed
     function void set_fit_select(int unsigned m, bit select);
       fit_select[m] = select;
@@ -187,6 +202,15 @@ package bdt_adm_model_pkg;
       return count;
     endfunction
 
+    local function bit is_shared(int m);
+      return progressive[m] || enabled_count(m) > 1;
+    endfunction
+
+    // Lower contribution of an ON step of an entry, for the bypass
+    local function int on_lower(int d, int e);
+      return progressive[module_at(d, e)] ? 0 : weight_at(d, e);
+    endfunction
+
     local function budget_set_t budgets(int d);
       return fallback_q[d] ? cfg[d].fallback : cfg[d].normal;
     endfunction
@@ -207,12 +231,13 @@ package bdt_adm_model_pkg;
     // Window suffixes
     // ========================================================================
 
-    // Worst sums of the newest steps, h(t) first, over up to WindowLength - 1 steps
+    // SU from the upper steps and SL from the lower steps, the step of the
+    // cycle first, over up to WindowLength - 1 steps
     local function int suffix_up(int d, int step_now);
       int sum  = step_now;
       int best = step_now > 0 ? step_now : 0;
       for (int i = 0; i < HistoryDepth; i++) begin
-        sum += history_q[d][i];
+        sum += history_up_q[d][i];
         if (sum > best) best = sum;
       end
       return best;
@@ -222,7 +247,7 @@ package bdt_adm_model_pkg;
       int sum  = step_now;
       int best = step_now < 0 ? step_now : 0;
       for (int i = 0; i < HistoryDepth; i++) begin
-        sum += history_q[d][i];
+        sum += history_low_q[d][i];
         if (sum < best) best = sum;
       end
       return best;
@@ -258,19 +283,34 @@ package bdt_adm_model_pkg;
       return DirOff;
     endfunction
 
-    local function int exact_step(int d);
-      int step = 0;
+    // Upper and lower steps of the grants of this cycle. A progressive step
+    // adds its weight to one bound only.
+    local function void s2_steps(input int d, output int upper, output int lower);
+      int m;
+      int w;
+      upper = 0;
+      lower = 0;
+      if (d >= int'(num_domains)) return;
       for (int e = 0; e < int'(num_entries); e++) begin
-        if (is_candidate(d, e) && granted(module_at(d, e))) begin
-          if (accepted_dir(module_at(d, e)) == DirOn) step += weight_at(d, e);
-          else step -= weight_at(d, e);
+        if (!is_candidate(d, e)) continue;
+        m = module_at(d, e);
+        if (!granted(m)) continue;
+        w = weight_at(d, e);
+        if (accepted_dir(m) == DirOn) begin
+          upper += w;
+          if (!progressive[m]) lower += w;
+        end else begin
+          lower -= w;
+          if (!progressive[m]) upper -= w;
         end
       end
-      return step;
     endfunction
 
+    // step_up is hU, which equals the exact step where no progressive module
+    // is granted; step_low is hL.
     function void get_s2(output logic [MaxModules-1:0] grant, output logic [MaxModules-1:0] grant_on,
-                         output logic [MaxModules-1:0] in_flight, output int step[MaxDomains]);
+                         output logic [MaxModules-1:0] in_flight, output int step_up[MaxDomains],
+                         output int step_low[MaxDomains]);
       grant     = '0;
       grant_on  = '0;
       in_flight = '0;
@@ -279,9 +319,7 @@ package bdt_adm_model_pkg;
         grant[m]     = granted(m);
         grant_on[m]  = grant[m] && accepted_dir(m) == DirOn;
       end
-      for (int d = 0; d < MaxDomains; d++) begin
-        step[d] = d < int'(num_domains) ? exact_step(d) : 0;
-      end
+      for (int d = 0; d < MaxDomains; d++) s2_steps(d, step_up[d], step_low[d]);
     endfunction
 
     // ========================================================================
@@ -290,7 +328,7 @@ package bdt_adm_model_pkg;
 
     local function void scan_domain(input int d, input request_t [MaxModules-1:0] req,
                                     input bit flight[MaxModules], input bit hold,
-                                    input int step_now,
+                                    input int step_up, input int step_low,
                                     ref bit accept[MaxDomains][MaxEntries],
                                     ref dir_e accept_dir[MaxDomains][MaxEntries]);
       visit_t      visits[$];
@@ -324,7 +362,7 @@ package bdt_adm_model_pkg;
       if (urgent >= 0) begin
         if (req[urgent].valid && !flight[urgent]) begin
           visits.push_back('{position: 0, entry: entry_of[urgent][d],
-                             shared: enabled_count(urgent) > 1});
+                             shared: is_shared(urgent)});
         end
       end else begin
         for (int pass = 0; pass < 2; pass++) begin
@@ -336,7 +374,7 @@ package bdt_adm_model_pkg;
             if (!is_candidate(d, e)) continue;
             m = module_at(d, e);
             if (!req[m].valid || flight[m]) continue;
-            if ((enabled_count(m) > 1) != (pass == 1)) continue;
+            if (is_shared(m) != (pass == 1)) continue;
             visits.push_back('{position: position, entry: e, shared: pass == 1});
           end
         end
@@ -344,8 +382,8 @@ package bdt_adm_model_pkg;
 
       // checks, stopping at the first failure
       limit          = budgets(d);
-      su             = suffix_up(d, step_now);
-      sl             = suffix_low(d, step_now);
+      su             = suffix_up(d, step_up);
+      sl             = suffix_low(d, step_low);
       upper          = 0;
       lower          = 0;
       stop           = -1;
@@ -405,7 +443,8 @@ package bdt_adm_model_pkg;
                         input logic [MaxModules-1:0] bypass_hint, input logic [MaxDomains-1:0] freeze,
                         input logic [MaxDomains-1:0] fallback, input logic hold);
       bit          flight      [MaxModules];
-      int          step        [MaxDomains];
+      int          step_up     [MaxDomains];
+      int          step_low    [MaxDomains];
       int unsigned age         [MaxModules];
       bit          accept      [MaxDomains][MaxEntries];
       dir_e        accept_dir  [MaxDomains][MaxEntries];
@@ -420,7 +459,7 @@ package bdt_adm_model_pkg;
 
       // S2 of this cycle
       for (int m = 0; m < MaxModules; m++) flight[m] = m < int'(num_modules) && in_flight(m);
-      for (int d = 0; d < MaxDomains; d++) step[d] = d < int'(num_domains) ? exact_step(d) : 0;
+      for (int d = 0; d < MaxDomains; d++) s2_steps(d, step_up[d], step_low[d]);
 
       // ages of req(t)
       for (int m = 0; m < MaxModules; m++) begin
@@ -440,7 +479,7 @@ package bdt_adm_model_pkg;
         denied_q[d] = 0;
       end
       for (int d = 0; d < int'(num_domains); d++) begin
-        scan_domain(d, req, flight, hold, step[d], accept, accept_dir);
+        scan_domain(d, req, flight, hold, step_up[d], step_low[d], accept, accept_dir);
       end
 
       // idle-domain bypass
@@ -476,8 +515,10 @@ package bdt_adm_model_pkg;
       end
 
       // fit bits for the next cycle, under the pair in force and under the
-      // active set
+      // active set; the lower side takes the lower contribution of an ON step
       for (int d = 0; d < MaxDomains; d++) begin
+        int su = d < int'(num_domains) ? suffix_up(d, step_up[d]) : 0;
+        int sl = d < int'(num_domains) ? suffix_low(d, step_low[d]) : 0;
         for (int e = 0; e < MaxEntries; e++) begin
           fit[d][e]        = 1'b0;
           fit_active[d][e] = 1'b0;
@@ -485,14 +526,15 @@ package bdt_adm_model_pkg;
           if (is_candidate(d, e)) begin
             weight    = weight_at(d, e);
             fit[d][e] = weight <= int'(cfg[d].normal.up) &&
-                        weight + suffix_up(d, step[d]) <= int'(cfg[d].normal.window_up) &&
-                        weight + suffix_low(d, step[d]) >= -int'(cfg[d].normal.window_down);
+                        weight + su <= int'(cfg[d].normal.window_up) &&
+                        on_lower(d, e) + sl >= -int'(cfg[d].normal.window_down);
           end
           if (is_active_candidate(d, e)) begin
             weight           = int'(cfg[d].entry[e].weight);
             fit_active[d][e] = weight <= int'(cfg[d].normal.up) &&
-                               weight + suffix_up(d, step[d]) <= int'(cfg[d].normal.window_up) &&
-                               weight + suffix_low(d, step[d]) >= -int'(cfg[d].normal.window_down);
+                               weight + su <= int'(cfg[d].normal.window_up) &&
+                               (progressive[module_at(d, e)] ? 0 : weight) + sl >=
+                               -int'(cfg[d].normal.window_down);
           end
         end
       end
@@ -527,8 +569,12 @@ package bdt_adm_model_pkg;
           fit_q[d][e]        = fit[d][e];
           fit_active_q[d][e] = fit_active[d][e];
         end
-        for (int i = HistoryDepth - 1; i > 0; i--) history_q[d][i] = history_q[d][i-1];
-        history_q[d][0]       = step[d];
+        for (int i = HistoryDepth - 1; i > 0; i--) begin
+          history_up_q[d][i]  = history_up_q[d][i-1];
+          history_low_q[d][i] = history_low_q[d][i-1];
+        end
+        history_up_q[d][0]    = step_up[d];
+        history_low_q[d][0]   = step_low[d];
         charged_fallback_q[d] = fallback_q[d];
         freeze_q[d]           = freeze[d];
         fallback_q[d]         = fallback[d];
@@ -598,8 +644,10 @@ package bdt_adm_model_pkg;
         for (int e = 0; e < int'(num_entries); e++) begin
           if (accept_q[d][e]) accepted = {accepted, $sformatf(" %0d", module_at(d, e))};
         end
-        for (int i = 0; i < int'(HistoryDepth); i++) history = {history, $sformatf(" %0d", history_q[d][i])};
-        text = {text, $sformatf("domain %0d: accepted [%s ] history [%s ] heads %0d/%0d%s%s\n",
+        for (int i = 0; i < int'(HistoryDepth); i++) begin
+          history = {history, $sformatf(" %0d/%0d", history_up_q[d][i], history_low_q[d][i])};
+        end
+        text = {text, $sformatf("domain %0d: accepted [%s ] history up/low [%s ] heads %0d/%0d%s%s\n",
                                 d, accepted, history,
                                 certain_head_q[d], shared_head_q[d], freeze_q[d] ? " frozen" : "",
                                 fallback_q[d] ? " fallback" : "")};

@@ -70,7 +70,8 @@ package bdt_model_pkg;
     logic [MaxModules-1:0] demand;
     logic [MaxModules-1:0] hint_q;
     logic [MaxModules-1:0] idle;
-    int                    step_sum     [MaxDomains];
+    int                    step_up      [MaxDomains];
+    int                    step_low     [MaxDomains];
     longint unsigned       cycle;
 
     // Inputs from the configuration unit for the next step: commit hold and the
@@ -128,6 +129,7 @@ package bdt_model_pkg;
         if (progressive_en && count >= 2 && module_id < num_modules) begin
           sequencer[module_id]     = new(module_id, count);
           sequencer_row[module_id] = p;
+          adm.set_progressive(module_id, 1'b1);
         end
       end
       errors       = 0;
@@ -166,7 +168,10 @@ package bdt_model_pkg;
       demand    = '0;
       hint_q    = '0;
       idle      = '0;
-      for (int unsigned d = 0; d < MaxDomains; d++) step_sum[d] = 0;
+      for (int unsigned d = 0; d < MaxDomains; d++) begin
+        step_up[d]  = 0;
+        step_low[d] = 0;
+      end
       cycle = 0;
       for (int unsigned d = 0; d < MaxDomains; d++) droop[d].reset();
       sensor_code   = '0;
@@ -233,30 +238,22 @@ package bdt_model_pkg;
       return cfg;
     endfunction
 
-    // Domains in which a pair load changed a candidate, or the class of an
-    // entry enabled before and after it
+    // Domains in which a pair load changed a candidate. The entries of a
+    // sequenced module are shared whatever their enables, so no class changes.
     function logic [MaxDomains-1:0] pair_reload_mask();
       logic [MaxDomains-1:0] mask;
-      int unsigned           old_count;
-      int unsigned           new_count;
       mask = '0;
       for (int unsigned m = 0; m < num_modules; m++) begin
         if (sequencer[m] == null || !sequencer[m].pair_changed) continue;
-        old_count = 0;
-        new_count = 0;
-        for (int unsigned k = 0; k < slot_count[m]; k++) begin
-          if (sequencer[m].enable_last[k]) old_count++;
-          if (sequencer[m].enable[k]) new_count++;
-        end
         for (int unsigned k = 0; k < slot_count[m]; k++) begin
           if (sequencer[m].enable_last[k] != sequencer[m].enable[k]) mask[slot_domain[m][k]] = 1'b1;
-          if (sequencer[m].enable_last[k] && sequencer[m].enable[k] &&
-              ((old_count > 1) != (new_count > 1))) begin
-            mask[slot_domain[m][k]] = 1'b1;
-          end
         end
       end
       return mask;
+    endfunction
+
+    function bit is_progressive(input int unsigned m);
+      return m < MaxModules && sequencer[m] != null;
     endfunction
 
     // Effective pair of a row as the register unit reports it
@@ -405,7 +402,7 @@ package bdt_model_pkg;
 
       // S2 of this cycle
       charge_effective();
-      adm.get_s2(grant, grant_on, in_flight, step_sum);
+      adm.get_s2(grant, grant_on, in_flight, step_up, step_low);
 
       // Gating state, wake latch and next request
       next_req = '0;

@@ -155,7 +155,8 @@ package bdt_reg_model_pkg;
     int unsigned     ramp_down      [MaxDomains];
     int unsigned     event_denied   [MaxDomains];
     bit              event_throttle [MaxDomains];
-    int              event_step     [MaxDomains];
+    int              event_up       [MaxDomains];
+    int              event_low      [MaxDomains];
 
     // Flag clears of the next cycle
     logic [MaxModules-1:0] access_clear_next;
@@ -282,7 +283,8 @@ package bdt_reg_model_pkg;
         ramp_down[d]      = 0;
         event_denied[d]   = 0;
         event_throttle[d] = 1'b0;
-        event_step[d]     = 0;
+        event_up[d]       = 0;
+        event_low[d]      = 0;
         throttle_now[d]   = 1'b0;
       end
       access_clear_next = '0;
@@ -753,7 +755,8 @@ package bdt_reg_model_pkg;
       return verdict_value;
     endfunction
 
-    // Domains whose order, classes or candidates change with a swap
+    // Domains whose order, classes or candidates change with a swap. The
+    // entries of a sequenced module are shared whatever their enables.
     function logic [MaxDomains-1:0] reload_mask(input domain_cfg_array_t old_cfg,
                                                 input domain_cfg_array_t new_cfg);
       logic [MaxDomains-1:0] mask;
@@ -782,6 +785,7 @@ package bdt_reg_model_pkg;
           module_id = int'(floorplan[d][e].module_id);
           if (old_cfg[d].entry[e].enable != new_cfg[d].entry[e].enable) mask[d] = 1'b1;
           if (new_cfg[d].entry[e].enable && old_cfg[d].entry[e].enable &&
+              !model.is_progressive(module_id) &&
               ((old_count[module_id] > 1) != (new_count[module_id] > 1))) begin
             mask[d] = 1'b1;
           end
@@ -944,12 +948,13 @@ package bdt_reg_model_pkg;
           denied_count[d] += event_denied[d];
           if (denied_count[d] > 64'hFFFF_FFFF) denied_count[d] = 64'hFFFF_FFFF;
           if (event_throttle[d] && throttle_count[d] < 64'hFFFF_FFFF) throttle_count[d]++;
-          if (event_step[d] > int'(ramp_up[d])) ramp_up[d] = event_step[d];
-          if (-event_step[d] > int'(ramp_down[d])) ramp_down[d] = -event_step[d];
+          if (event_up[d] > int'(ramp_up[d])) ramp_up[d] = event_up[d];
+          if (-event_low[d] > int'(ramp_down[d])) ramp_down[d] = -event_low[d];
         end
         event_denied[d]   = model.adm.denied(d);
         event_throttle[d] = droop_en && throttle_now[d];
-        event_step[d]     = model.step_sum[d];
+        event_up[d]       = model.step_up[d];
+        event_low[d]      = model.step_low[d];
       end
     endfunction
 

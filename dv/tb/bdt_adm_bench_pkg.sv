@@ -341,7 +341,8 @@ package bdt_adm_bench_pkg;
       logic [MaxModules-1:0] model_grant_on;
       logic [MaxModules-1:0] model_flight;
       int                    model_step[MaxDomains];
-      model.get_s2(model_grant, model_grant_on, model_flight, model_step);
+      int                    model_step_low[MaxDomains];
+      model.get_s2(model_grant, model_grant_on, model_flight, model_step, model_step_low);
       compare_cycles++;
       if (dut_grant !== model_grant) begin
         fail($sformatf("grant_o %s, model expects %s (interface specification, Section 7.7)", hex_modules(dut_grant),
