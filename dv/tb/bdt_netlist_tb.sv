@@ -415,9 +415,13 @@ module bdt_netlist_tb;
   endtask
 
   // Steps from the enable edges, checked against the budgets of every
-  // window of one to eight cycles that ends with a step
+  // window of one to eight cycles that ends with a step. The telemetry peaks
+  // follow the charged bounds, in which a progressive step adds its weight
+  // to one side only.
   task automatic check_budgets();
     int  step [NumDomains];
+    int  charged_up [NumDomains];
+    int  charged_low [NumDomains];
     bit  touched [NumDomains];
     int  row;
     int  delta;
@@ -425,8 +429,10 @@ module bdt_netlist_tb;
     logic [NumDomains-1:0] member;
 
     for (int d = 0; d < NumDomains; d++) begin
-      step[d]    = 0;
-      touched[d] = 1'b0;
+      step[d]        = 0;
+      charged_up[d]  = 0;
+      charged_low[d] = 0;
+      touched[d]     = 1'b0;
     end
     for (int m = 0; m < NumModules; m++) begin
       row   = row_of(m);
@@ -446,6 +452,8 @@ module bdt_netlist_tb;
           if (member[d]) begin
             step[d]    += delta * weight_of(m);
             touched[d] = 1'b1;
+            if (row < 0 || delta > 0) charged_up[d] += delta * weight_of(m);
+            if (row < 0 || delta < 0) charged_low[d] += delta * weight_of(m);
           end
         end
       end
@@ -454,8 +462,8 @@ module bdt_netlist_tb;
     for (int d = 0; d < NumDomains; d++) begin
       for (int i = WindowLength - 1; i > 0; i--) step_history[d][i] = step_history[d][i-1];
       step_history[d][0] = step[d];
-      if (step[d] > worst_up[d]) worst_up[d] = step[d];
-      if (-step[d] > worst_down[d]) worst_down[d] = -step[d];
+      if (charged_up[d] > worst_up[d]) worst_up[d] = charged_up[d];
+      if (-charged_low[d] > worst_down[d]) worst_down[d] = -charged_low[d];
       if (touched[d]) begin
         check(step[d] <= BudgetUp && -step[d] <= BudgetDown,
               $sformatf("domain %0d step %0d outside budgets +%0d and -%0d", d, step[d],
@@ -802,7 +810,7 @@ module bdt_netlist_tb;
     $display("netlist: telemetry");
     ticks(3);
     for (int d = 0; d < NumDomains; d++) begin
-      $display("  domain %0d: worst step up %0d, down %0d at the ports", d, worst_up[d],
+      $display("  domain %0d: largest charged step up %0d, down %0d at the ports", d, worst_up[d],
                worst_down[d]);
       read_telemetry(d);
     end

@@ -119,8 +119,9 @@ package bdt_tb_check_pkg;
     int unsigned     withdrawn_module[$];
     longint          withdrawn_registered[$];
 
-    // Budget history, newest first
-    int          step_history [MaxDomains][WindowLength];
+    // Charged upper and lower steps, newest first
+    int          up_history   [MaxDomains][WindowLength];
+    int          low_history  [MaxDomains][WindowLength];
 
     // Droop loop from the sensor ports and throttle_o: fault flags, and the faulty,
     // frozen and throttle values of the last cycles, newest first
@@ -402,7 +403,10 @@ package bdt_tb_check_pkg;
         freeze_end[d].delete();
       end
       for (int unsigned d = 0; d < MaxDomains; d++) begin
-        for (int unsigned i = 0; i < WindowLength; i++) step_history[d][i] = 0;
+        for (int unsigned i = 0; i < WindowLength; i++) begin
+          up_history[d][i]  = 0;
+          low_history[d][i] = 0;
+        end
         fault[d]       = '0;
         sensor_run[d]  = 0;
         sensor_last[d] = '0;
@@ -435,10 +439,12 @@ package bdt_tb_check_pkg;
       bit          off_req;
       bit          demand;
       bit          hinted;
-      int          step [MaxDomains];
-      bit          touched [MaxDomains];
+      int          step_up  [MaxDomains];
+      int          step_low [MaxDomains];
+      bit          touched  [MaxDomains];
       int          window;
       budget_set_t budget;
+      string       set_name;
       int unsigned module_id;
       bit          expected;
 
@@ -456,15 +462,16 @@ package bdt_tb_check_pkg;
         set_members();
       end
       for (int unsigned d = 0; d < MaxDomains; d++) begin
-        step[d]    = 0;
-        touched[d] = 1'b0;
+        step_up[d]  = 0;
+        step_low[d] = 0;
+        touched[d]  = 1'b0;
       end
       observe_droop(throttle);
 
       for (int unsigned m = 0; m < num_modules; m++) begin
         if (prog_row[m] >= 0) begin
           observe_progressive(m, now, access[m], hint[m], clk_en[m], available[m],
-                              sub_clk_en[prog_row[m]], step);
+                              sub_clk_en[prog_row[m]], step_up, step_low, touched);
           continue;
         end
         rise = clk_en[m] && !clk_last[m];
@@ -541,10 +548,11 @@ package bdt_tb_check_pkg;
         if (hint_clear[m]) hint_masked[m] = 1'b0;
         if (preempt_en && hint_run[m] >= 257) hint_masked[m] = 1'b1;
 
-        // Exact step of each enabled domain
+        // Exact step of each enabled domain, in both bounds
         if (rise || fall) begin
           for (int unsigned k = 0; k < member_count[m]; k++) begin
-            step[member_domain[m][k]] += rise ? member_weight[m][k] : -member_weight[m][k];
+            step_up[member_domain[m][k]]  += rise ? member_weight[m][k] : -member_weight[m][k];
+            step_low[member_domain[m][k]] += rise ? member_weight[m][k] : -member_weight[m][k];
             touched[member_domain[m][k]] = 1'b1;
           end
         end
@@ -565,43 +573,55 @@ package bdt_tb_check_pkg;
 
       // Budgets. A step changes clk_en_o two cycles after S1 accepted it, and S1
       // used the fallback set when the domain was faulty in the cycle before. Every
-      // window that ends with a step, 1 to 8 cycles long, must fit that set.
+      // window that ends with a step, 1 to 8 cycles long, must fit that set, the
+      // upper steps on the upper side and the lower steps on the lower side.
       for (int unsigned d = 0; d < num_domains; d++) begin
-        for (int i = WindowLength - 1; i > 0; i--) step_history[d][i] = step_history[d][i-1];
-        step_history[d][0] = step[d];
+        for (int i = WindowLength - 1; i > 0; i--) begin
+          up_history[d][i]  = up_history[d][i-1];
+          low_history[d][i] = low_history[d][i-1];
+        end
+        up_history[d][0]  = step_up[d];
+        low_history[d][0] = step_low[d];
         window = 0;
-        for (int unsigned i = 0; i < WindowLength; i++) window += step_history[d][i];
+        for (int unsigned i = 0; i < WindowLength; i++) window += up_history[d][i];
         if (window > worst_window_up[d]) worst_window_up[d] = window;
+        window = 0;
+        for (int unsigned i = 0; i < WindowLength; i++) window += low_history[d][i];
         if (window < worst_window_down[d]) worst_window_down[d] = window;
-        if (step[d] > worst_step_up[d]) worst_step_up[d] = step[d];
-        if (step[d] < worst_step_down[d]) worst_step_down[d] = step[d];
+        if (step_up[d] > worst_step_up[d]) worst_step_up[d] = step_up[d];
+        if (step_low[d] < worst_step_down[d]) worst_step_down[d] = step_low[d];
         if (!touched[d]) continue;
 
-        budget = budget_in_force(d);
+        budget   = budget_in_force(d);
+        set_name = fallback_in_force(d) ? "fallback" : "normal";
         if (faulty_history[d][3]) fallback_steps[d]++;
         if (frozen_history[d][2] || frozen_history[d][3]) begin
           fail($sformatf("domain %0d changed a clock while frozen (throttle_o two and three cycles before: %0d and %0d)",
                          d, throttle_history[d][2], throttle_history[d][3]));
         end
-        if (step[d] > int'(budget.up)) begin
-          fail($sformatf("domain %0d step %0d above the %s up budget %0d", d, step[d],
-                         faulty_history[d][3] ? "fallback" : "normal", budget.up));
+        if (step_up[d] > int'(budget.up)) begin
+          fail($sformatf("domain %0d upper step %0d above the %s up budget %0d", d, step_up[d],
+                         set_name, budget.up));
         end
-        if (-step[d] > int'(budget.down)) begin
-          fail($sformatf("domain %0d step %0d below the %s down budget -%0d", d, step[d],
-                         faulty_history[d][3] ? "fallback" : "normal", budget.down));
+        if (-step_low[d] > int'(budget.down)) begin
+          fail($sformatf("domain %0d lower step %0d below the %s down budget -%0d", d, step_low[d],
+                         set_name, budget.down));
         end
         window = 0;
         for (int unsigned i = 0; i < WindowLength; i++) begin
-          window += step_history[d][i];
+          window += up_history[d][i];
           if (window > int'(budget.window_up)) begin
-            fail($sformatf("domain %0d window of %0d cycles sums to %0d, above the %s window up budget %0d",
-                           d, i + 1, window, faulty_history[d][3] ? "fallback" : "normal",
+            fail($sformatf("domain %0d upper steps of %0d cycles sum to %0d, above the %s window up budget %0d",
+                           d, i + 1, window, set_name,
                            budget.window_up));
           end
+        end
+        window = 0;
+        for (int unsigned i = 0; i < WindowLength; i++) begin
+          window += low_history[d][i];
           if (-window > int'(budget.window_down)) begin
-            fail($sformatf("domain %0d window of %0d cycles sums to %0d, below the %s window down budget -%0d",
-                           d, i + 1, window, faulty_history[d][3] ? "fallback" : "normal",
+            fail($sformatf("domain %0d lower steps of %0d cycles sum to %0d, below the %s window down budget -%0d",
+                           d, i + 1, window, set_name,
                            budget.window_down));
           end
         end
@@ -748,8 +768,9 @@ package bdt_tb_check_pkg;
 
     // The gating state is decoded from the position and available_o. A walk up
     // that parks leaves the ports unchanged, so the activity monitor terms of
-    // Section 6 are tracked to tell WAKING from PARKING. Each sub-entry step is
-    // charged at the entry weights in every enabled domain.
+    // Section 6 are tracked to tell WAKING from PARKING. Each step is charged
+    // as a range of its effective weight in every enabled domain, 0 to +w ON
+    // and -w to 0 OFF.
     function void observe_progressive(input int unsigned              m,
                                       input longint                   now,
                                       input bit                       access,
@@ -757,7 +778,9 @@ package bdt_tb_check_pkg;
                                       input bit                       clk_en,
                                       input bit                       available,
                                       input logic [MaxSubEntries-1:0] sub,
-                                      inout int                       step [MaxDomains]);
+                                      inout int                       step_up [MaxDomains],
+                                      inout int                       step_low [MaxDomains],
+                                      inout bit                       touched [MaxDomains]);
       gate_state_e state;
       int unsigned count;
       int unsigned wired;
@@ -922,8 +945,9 @@ package bdt_tb_check_pkg;
       end
       if (up || down) begin
         for (int unsigned k = 0; k < member_count[m]; k++) begin
-          step[member_domain[m][k]] += up ? prog_weight[m][member_domain[m][k]]
-                                          : -prog_weight[m][member_domain[m][k]];
+          if (up) step_up[member_domain[m][k]] += prog_weight[m][member_domain[m][k]];
+          else step_low[member_domain[m][k]] -= prog_weight[m][member_domain[m][k]];
+          touched[member_domain[m][k]] = 1'b1;
         end
       end
 
