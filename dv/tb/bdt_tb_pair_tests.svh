@@ -768,3 +768,281 @@ task automatic test_r2_hint_after_load();
   drain(2000);
   report_figures();
 endtask
+
+// ============================================================================
+// prog_charge_cycle and prog_charge_window
+// ============================================================================
+
+// Design review cases C1 and C2. L2 bank 60 walks at a count of 2 with a
+// weight of 10 in each of its domains, covering its last step of five
+// sub-entries of 2. Domain 0 keeps its default budgets, or a window up budget
+// of 20, and every other domain is opened to the field maxima so that only
+// domain 0 decides. The bank's second OFF step switches sub-entry 0 alone,
+// a real step of -2, while ONs of domain-0 modules are asked for around it.
+localparam int unsigned ChargeRow      = 0;
+localparam int unsigned ChargeDomain   = 0;
+localparam int unsigned ChargeCount    = 2;
+localparam int unsigned ChargeWeight   = 10;
+localparam int unsigned ChargeUnit     = 2;
+localparam int unsigned ChargeOpenStep = 255;
+localparam int unsigned ChargeOpenSpan = 1023;
+
+function automatic int unsigned charge_bank();
+  /*verilator no_inline_task*/
+  return prog_module(ChargeRow);
+endfunction
+
+// Bank at the case weight in all its domains, enabled in domain 0 and, when
+// shared, in domain 1 too
+function automatic domain_cfg_array_t charge_set(input int unsigned window_up, input bit shared);
+  /*verilator no_inline_task*/
+  domain_cfg_array_t cfg;
+  cfg = reset_domains();
+  for (int unsigned d = 0; d < NumDomains; d++) begin
+    if (d != ChargeDomain) begin
+      cfg[d].normal   = pair_budgets(ChargeOpenStep, ChargeOpenSpan);
+      cfg[d].fallback = pair_budgets(ChargeOpenStep, ChargeOpenSpan);
+    end
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == charge_bank()) begin
+        cfg[d].entry[e].weight = weight_t'(ChargeWeight);
+        cfg[d].entry[e].enable = (d == ChargeDomain) || (shared && d == 1);
+      end
+    end
+  end
+  cfg[ChargeDomain].normal.window_up = window_budget_t'(window_up);
+  return cfg;
+endfunction
+
+// EFFECTIVE word of the bank once it has loaded the case pair
+function automatic logic [31:0] charge_effective_word(input bit shared);
+  /*verilator no_inline_task*/
+  logic [31:0] value;
+  int unsigned slot;
+  value = '0;
+  slot  = 0;
+  for (int unsigned d = 0; d < NumDomains; d++) begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == charge_bank() && slot < 4)
+      begin
+        value[5*slot+:5] = 5'(ChargeWeight);
+        value[24+slot]   = (d == ChargeDomain) || (shared && d == 1);
+        slot++;
+      end
+    end
+  end
+  value[23:20] = 4'(ChargeCount);
+  return value;
+endfunction
+
+// Reset, case set committed, every module on the fast settings, and the bank
+// at rest with the case pair
+task automatic charge_setup(input string name, input int unsigned window_up, input bit shared);
+  /*verilator no_inline_task*/
+  sub_count_array_t counts;
+  longint           when;
+  if (SETUP != SetupDefault || !PROGRESSIVE_EN) begin
+    fail($sformatf("%s needs the default configuration of the full build", name));
+  end
+  cycle_limit = cycle + 20000;
+  stop_random_traffic();
+  reset_for(3);
+  ticks(20);
+
+  counts            = ResetConfig.sub_count;
+  counts[ChargeRow] = sub_count_t'(ChargeCount);
+  apb_write_word(RegSubCount, count_word(counts));
+  write_shadow_changes(charge_set(window_up, shared));
+  pair_commit(pair_done(), name, when);
+
+  // Idle threshold 4, residency 0, settle 1 and deglitch 0
+  for (int unsigned m = 0; m < NumModules; m++) begin
+    apb_write_word(RegModuleBase + 4 * m, {8'd0, 2'd0, 6'd1, 6'd0, 10'd4});
+  end
+  ticks(4);
+  expect_read(RegEffective0 + 4 * ChargeRow, charge_effective_word(shared),
+              $sformatf("%s: EFFECTIVE%0d", name, ChargeRow));
+
+  // The checker must count each sub-entry of the bank at the default
+  // per-sub-entry weight of the reset set.
+  for (int unsigned d = 0; d < NumDomains; d++) begin
+    for (int unsigned e = 0; e < NumEntries; e++) begin
+      if (Floorplan[d][e].valid && int'(Floorplan[d][e].module_id) == charge_bank() &&
+          real_current.unit_of(charge_bank(), d) != ChargeUnit) begin
+        fail($sformatf("%s: real-current checker counts %0d per sub-entry of bank %0d in domain %0d, expected %0d",
+                       name, real_current.unit_of(charge_bank(), d), charge_bank(), d,
+                       ChargeUnit));
+      end
+    end
+  end
+endtask
+
+// Walks the bank up, lets it park and returns once its first OFF step has
+// lowered sub-entries 1 to 5. The return is just after the rising edge of
+// that cycle, g + 1, before its inputs are driven, so demands set now start
+// in g + 1. Returns g.
+task automatic charge_first_off(input string name, output longint grant);
+  /*verilator no_inline_task*/
+  int unsigned m;
+  int unsigned last;
+  int unsigned now;
+  longint      start;
+  m = charge_bank();
+  set_access(m, 1'b1);
+  tick();
+  wait_available(m, 200);
+  set_access(m, 1'b0);
+  if (sub_clocks_on(ChargeRow) != int'(ProgressiveMap[ChargeRow].sub_count)) begin
+    fail($sformatf("%s: bank available with %0d sub-entries on", name, sub_clocks_on(ChargeRow)));
+  end
+  last  = sub_clocks_on(ChargeRow);
+  start = cycle;
+  forever begin
+    @(posedge clk_i);
+    #1;
+    now = sub_clocks_on(ChargeRow);
+    if (now != last) break;
+    if (cycle > start + 200) fail($sformatf("%s: the bank did not step down", name));
+  end
+  if (now != 1 || !sub_clk_en_o[ChargeRow][0]) begin
+    fail($sformatf("%s: first OFF step left %0d sub-entries on, expected sub-entry 0 alone", name,
+                   now));
+  end
+  grant = cycle;
+  $display("  %s: first OFF step granted in %0d, sub-entries 1 to 5 fell in %0d", name, grant,
+           grant + 1);
+endtask
+
+// Runs until the bank is off and every demanded module has been available,
+// dropping each demand once its module is available. Prints the real steps of
+// domain 0 and returns the largest step and the largest rise over 1 to 8
+// cycles.
+task automatic charge_follow(input string name, input bit [MaxModules-1:0] demanded,
+                             input longint grant, output int worst_step, output int worst_window);
+  /*verilator no_inline_task*/
+  bit [MaxModules-1:0] seen;
+  longint              bank_off;
+  int                  window;
+  string               text;
+  seen         = '0;
+  bank_off     = -1;
+  worst_step   = 0;
+  worst_window = 0;
+  while (bank_off < 0 || seen != demanded) begin
+    tick();
+    window = 0;
+    for (int unsigned i = 0; i < WindowLength; i++) begin
+      window += real_current.history[ChargeDomain][i];
+      if (window > worst_window) worst_window = window;
+    end
+    if (real_current.history[ChargeDomain][0] > worst_step) begin
+      worst_step = real_current.history[ChargeDomain][0];
+    end
+    text = "";
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      if (demanded[m] && clk_en_o[m] && history_clk_en[1][m] == 1'b0) begin
+        text = {text, $sformatf(" %0d on", m)};
+      end
+    end
+    if (sub_clocks_on(ChargeRow) == 0 && bank_off < 0) begin
+      bank_off = cycle;
+      text     = {text, " sub-entry 0 off"};
+    end
+    if (text != "") begin
+      $display("  %s: g + %0d:%s, real step of domain %0d is %0d", name, cycle - grant, text,
+               ChargeDomain, real_current.history[ChargeDomain][0]);
+    end
+    for (int unsigned m = 0; m < NumModules; m++) begin
+      if (demanded[m] && available_o[m]) begin
+        seen[m] = 1'b1;
+        set_access(m, 1'b0);
+      end
+    end
+    if (cycle > grant + 300) fail($sformatf("%s: the demands or the bank did not finish", name));
+  end
+  $display("  %s: largest real step of domain %0d %0d, largest window %0d", name, ChargeDomain,
+           worst_step, worst_window);
+endtask
+
+task automatic charge_finish(input bit [MaxModules-1:0] demanded);
+  /*verilator no_inline_task*/
+  for (int unsigned m = 0; m < NumModules; m++) if (demanded[m]) free_access(m);
+  free_access(charge_bank());
+  drain(2000);
+endtask
+
+// Case C1: ONs of 36, 37, 45, 48 and 59 (weights 6, 10, 10, 10 and 5) asked
+// for in g + 1, beside the bank's second OFF step. A charge of -10 for that
+// step would let S1 take 36, 37 and 45 with it, a real step of +24.
+task automatic test_prog_charge_cycle();
+  /*verilator no_inline_task*/
+  bit [MaxModules-1:0] demanded;
+  longint              grant;
+  int                  worst_step;
+  int                  worst_window;
+  domain_cfg_array_t   cfg;
+  budget_set_t         budget;
+  charge_setup("prog_charge_cycle", DefaultBudgets.window_up, 1'b0);
+  demanded = '0;
+  demanded[ModItlb]     = 1'b1;
+  demanded[ModL1i0]     = 1'b1;
+  demanded[ModIrf0]     = 1'b1;
+  demanded[ModIrf0 + 3] = 1'b1;
+  demanded[ModPrefetch] = 1'b1;
+
+  charge_first_off("prog_charge_cycle", grant);
+  for (int unsigned m = 0; m < NumModules; m++) if (demanded[m]) set_access(m, 1'b1);
+  charge_follow("prog_charge_cycle", demanded, grant, worst_step, worst_window);
+  cfg    = charge_set(DefaultBudgets.window_up, 1'b0);
+  budget = cfg[ChargeDomain].normal;
+  if (worst_step > int'(budget.up)) begin
+    fail($sformatf("prog_charge_cycle: real step %0d in domain %0d above the up budget %0d",
+                   worst_step, ChargeDomain, budget.up));
+  end
+  charge_finish(demanded);
+  report_figures();
+endtask
+
+// Case C2: ONs of 37, 45 and 48 asked for in g + 1, g + 2 and g + 3 with a
+// window up budget of 20 in domain 0, first with the bank certain there and
+// then with it also enabled in domain 1. Exact charges of -10, 0, +10 and +10
+// keep every charged window at 20 while the real steps +8, +10 and +10 sum
+// to 28.
+task automatic charge_window_case(input bit shared);
+  /*verilator no_inline_task*/
+  bit [MaxModules-1:0] demanded;
+  longint              grant;
+  int                  worst_step;
+  int                  worst_window;
+  int unsigned         order [3];
+  string               name;
+  domain_cfg_array_t   cfg;
+  budget_set_t         budget;
+  name = shared ? "prog_charge_window, bank shared" : "prog_charge_window, bank certain";
+  charge_setup(name, 20, shared);
+  order    = '{ModL1i0, ModIrf0, ModIrf0 + 3};
+  demanded = '0;
+  for (int unsigned k = 0; k < 3; k++) demanded[order[k]] = 1'b1;
+
+  charge_first_off(name, grant);
+  set_access(order[0], 1'b1);
+  tick();
+  set_access(order[1], 1'b1);
+  tick();
+  set_access(order[2], 1'b1);
+  charge_follow(name, demanded, grant, worst_step, worst_window);
+  cfg    = charge_set(20, shared);
+  budget = cfg[ChargeDomain].normal;
+  if (worst_window > int'(budget.window_up)) begin
+    fail($sformatf("%s: real current of domain %0d rose by %0d in one window, above the window up budget %0d",
+                   name, ChargeDomain, worst_window, budget.window_up));
+  end
+  charge_finish(demanded);
+endtask
+
+task automatic test_prog_charge_window();
+  /*verilator no_inline_task*/
+  charge_window_case(1'b0);
+  charge_window_case(1'b1);
+  report_figures();
+endtask

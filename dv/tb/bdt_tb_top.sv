@@ -576,6 +576,10 @@ module bdt_tb_top
         end
       end
     end
+    // Both checkers can fail in one cycle, and the real current tells more.
+    if (monitor.errors != 0 && real_current.errors != 0) begin
+      fail($sformatf("%s; port checker, %s", real_current.first_error, monitor.first_error));
+    end
     if (monitor.errors != 0) fail(monitor.first_error);
     if (real_current.errors != 0) fail(real_current.first_error);
     if (model.errors != 0) fail($sformatf("model: %s", model.first_error));
@@ -1073,6 +1077,8 @@ module bdt_tb_top
   `BDT_TEST("r2_enable_across_commit", test_r2_enable_across_commit)
   `BDT_TEST("r2_busy_on_load", test_r2_busy_on_load)
   `BDT_TEST("r2_hint_after_load", test_r2_hint_after_load)
+  `BDT_TEST("prog_charge_cycle", test_prog_charge_cycle)
+  `BDT_TEST("prog_charge_window", test_prog_charge_window)
 
   `undef BDT_TEST
 
