@@ -168,16 +168,16 @@ endtask
 // ============================================================================
 
 // L2 bank 60 (row 0, domains 0, 1, 12 and 13) walks with its entry enabled
-// in domain 0 only, so it is certain there. A commit enables its entry in
-// domain 1 as well. The bank is at rest and loads the new pair at the end of
-// s + 1, which adds a candidate to domain 1 and makes the bank's entry in
-// domain 0 shared. ON requests of the branch units 22 (domain 0) and 23
-// (domain 1) and of the crypto unit 58 (domain 3) register in s + 2. Domains
-// 0 and 1 accept nothing in s + 2, so both branch units are accepted in
-// s + 3 and their clocks rise in s + 5. Domain 3 accepts the crypto unit in
-// s + 2.
+// in domain 0 only. A commit enables its entry in domain 1 as well. The bank
+// is at rest and loads the new pair at the end of s + 1, which adds a
+// candidate to domain 1. Its entry in domain 0 is shared before and after,
+// as every entry of a sequenced module, so domain 0 keeps its classes. ON
+// requests of the branch units 22 (domain 0) and 23 (domain 1) and of the
+// crypto unit 58 (domain 3) register in s + 2. Domain 1 accepts nothing in
+// s + 2, so unit 23 is accepted in s + 3 and its clock rises in s + 5.
+// Domains 0 and 3 accept units 22 and 58 in s + 2.
 localparam int unsigned LoadRow      = 0;
-localparam int unsigned LoadShared   = 22;  // certain in domain 0
+localparam int unsigned LoadKept     = 22;  // certain in domain 0
 localparam int unsigned LoadAdded    = 23;  // certain in domain 1
 localparam int unsigned LoadOutside  = ModCrypto;
 
@@ -233,7 +233,7 @@ task automatic test_q2_effective_enable_load();
   // Enable domain 1; the swap falls in r + 1 with nothing in flight
   write_shadow_changes(load_set(1'b1));
   waiting = '0;
-  waiting[LoadShared]  = 1'b1;
+  waiting[LoadKept]    = 1'b1;
   waiting[LoadAdded]   = 1'b1;
   waiting[LoadOutside] = 1'b1;
   queue_commit_request(request, decision);
@@ -249,10 +249,9 @@ task automatic test_q2_effective_enable_load();
                    cycle));
   end
   expected_reload    = '0;
-  expected_reload[0] = 1'b1;
   expected_reload[1] = 1'b1;
   if (model.pair_reload != expected_reload) begin
-    fail($sformatf("q2_effective_enable_load: model reloads domains %b after the load, expected 0 and 1",
+    fail($sformatf("q2_effective_enable_load: model reloads domains %b after the load, expected 1",
                    model.pair_reload));
   end
   for (int unsigned m = 0; m < NumModules; m++) begin
@@ -265,7 +264,7 @@ task automatic test_q2_effective_enable_load();
 
   watch_rises(waiting, swap + 12, rise);
   expect_rise(rise, LoadOutside, swap + 4, "domain 3, no load, accepted in s + 2");
-  expect_rise(rise, LoadShared, swap + 5, "domain 0, class changed, accepted in s + 3");
+  expect_rise(rise, LoadKept, swap + 4, "domain 0, classes kept, accepted in s + 2");
   expect_rise(rise, LoadAdded, swap + 5, "domain 1, candidate added, accepted in s + 3");
   expect_read(RegEffective0 + 4 * LoadRow, load_effective_word(1'b1), "pair with domains 0 and 1");
 
