@@ -7,10 +7,12 @@
 module bdt_adm_bypass
   import bdt_pkg::*;
 #(
-    parameter int unsigned NUM_MODULES = MaxModules,
-    parameter int unsigned NUM_DOMAINS = MaxDomains,
-    parameter int unsigned NUM_ENTRIES = MaxEntries,
-    parameter floorplan_t  FLOORPLAN   = DefaultFloorplan
+    parameter int unsigned          NUM_MODULES         = MaxModules,
+    parameter int unsigned          NUM_DOMAINS         = MaxDomains,
+    parameter int unsigned          NUM_ENTRIES         = MaxEntries,
+    parameter floorplan_t           FLOORPLAN           = DefaultFloorplan,
+    // Modules whose steps are charged as a range
+    parameter logic [MaxModules-1:0] PROGRESSIVE_MODULES = '0
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -26,7 +28,8 @@ module bdt_adm_bypass
     input  logic                                           hold_i,
     input  sum_t        [NUM_DOMAINS-1:0]                  max_suffix_i,
     input  sum_t        [NUM_DOMAINS-1:0]                  min_suffix_i,
-    input  sum_t        [NUM_DOMAINS-1:0][            1:0] step_pair_i,
+    input  sum_t        [NUM_DOMAINS-1:0][            1:0] step_upper_pair_i,
+    input  sum_t        [NUM_DOMAINS-1:0][            1:0] step_lower_pair_i,
     input  logic        [NUM_DOMAINS-1:0]                  domain_urgent_i,
     input  logic        [NUM_DOMAINS-1:0]                  domain_requested_i,
     input  logic        [NUM_DOMAINS-1:0]                  domain_accepted_i,
@@ -55,36 +58,45 @@ module bdt_adm_bypass
   logic [NUM_DOMAINS-1:0][NUM_ENTRIES-1:0] active_candidate;
   logic [NUM_DOMAINS-1:0][NUM_ENTRIES-1:0] fit;
 
-  // w + SU <= window_up with SU = max(0, h + maxE) splits into w <= window_up
-  // and w + h + maxE <= window_up, the second taking the step h of this
-  // cycle as its carry-save pair. The lower side needs only
-  // w + h + minE >= -window_down, because w >= 0 covers the empty suffix.
-  // It can fail after a fallback set with a larger window_down has left a
-  // deep history, which the scan refuses as well.
+  // w + SU <= window_up with SU = max(0, hU + maxE) splits into
+  // w <= window_up and w + hU + maxE <= window_up, the second taking the
+  // upper step hU of this cycle as its carry-save pair. The lower side needs
+  // only l + hL + minE >= -window_down, with l the lower contribution of the
+  // ON step (w, or 0 for a progressive entry), because l >= 0 covers the
+  // empty suffix. It can fail after a fallback set with a larger window_down
+  // has left a deep history, which the scan refuses as well.
   function automatic logic entry_fits(input logic candidate, input weight_t entry_weight,
-                                      input int unsigned d);
+                                      input logic progressive, input int unsigned d);
     sum_t weight;
+    sum_t lower_weight;
     sum_t window_room;
     sum_t window_floor;
     weight       = sum_t'(entry_weight);
+    lower_weight = progressive ? sum_t'(0) : weight;
     window_room  = sum_t'(domain_cfg_i[d].normal.window_up) - max_suffix_i[d] - weight;
-    window_floor = sum_t'(domain_cfg_i[d].normal.window_down) + min_suffix_i[d] + weight;
+    window_floor = sum_t'(domain_cfg_i[d].normal.window_down) + min_suffix_i[d] + lower_weight;
     return candidate && !frozen_i[d] && !fallback_i[d] && !hold_i
         && (weight <= sum_t'(domain_cfg_i[d].normal.up))
         && (weight <= sum_t'(domain_cfg_i[d].normal.window_up))
-        && (window_room - step_pair_i[d][0] - step_pair_i[d][1] >= sum_t'(0))
-        && (window_floor + step_pair_i[d][0] + step_pair_i[d][1] >= sum_t'(0));
+        && (window_room - step_upper_pair_i[d][0] - step_upper_pair_i[d][1] >= sum_t'(0))
+        && (window_floor + step_lower_pair_i[d][0] + step_lower_pair_i[d][1] >= sum_t'(0));
   endfunction
+
+  logic [NUM_DOMAINS-1:0][NUM_ENTRIES-1:0] progressive;
 
   always_comb begin
     active_candidate = '0;
+    progressive      = '0;
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
         if (FLOORPLAN[d][e].valid && int'(FLOORPLAN[d][e].module_id) < NUM_MODULES) begin
           active_candidate[d][e] = active_cfg_i[d].entry[e].enable;
+          progressive[d][e]      = PROGRESSIVE_MODULES[int'(FLOORPLAN[d][e].module_id)];
         end
-        fit_in_force_d[d][e] = entry_fits(candidate_i[d][e], domain_cfg_i[d].entry[e].weight, d);
-        fit_active_d[d][e] = entry_fits(active_candidate[d][e], active_cfg_i[d].entry[e].weight, d);
+        fit_in_force_d[d][e] = entry_fits(candidate_i[d][e], domain_cfg_i[d].entry[e].weight,
+                                          progressive[d][e], d);
+        fit_active_d[d][e] = entry_fits(active_candidate[d][e], active_cfg_i[d].entry[e].weight,
+                                        progressive[d][e], d);
       end
     end
   end

@@ -7,12 +7,14 @@
 module bdt_adm_queue
   import bdt_pkg::*;
 #(
-    parameter int unsigned                  NUM_ENTRIES     = MaxEntries,
+    parameter int unsigned                  NUM_ENTRIES         = MaxEntries,
+    // Entries of progressive modules, whose steps are charged as a range
+    parameter logic        [MaxEntries-1:0] PROGRESSIVE_ENTRIES = '0,
     // Scan-order copies after reset; bdt_admission derives them from its
     // reset configuration.
-    parameter entry_id_t   [MaxEntries-1:0] RESET_ORDER     = DefaultConfig.domain[0].order,
-    parameter logic        [MaxEntries-1:0] RESET_CANDIDATE = '0,
-    parameter logic        [MaxEntries-1:0] RESET_SHARED    = '0
+    parameter entry_id_t   [MaxEntries-1:0] RESET_ORDER         = DefaultConfig.domain[0].order,
+    parameter logic        [MaxEntries-1:0] RESET_CANDIDATE     = '0,
+    parameter logic        [MaxEntries-1:0] RESET_SHARED        = '0
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
@@ -33,8 +35,10 @@ module bdt_adm_queue
     input  logic        [NUM_ENTRIES-1:0] granted_i,
     input  logic        [NUM_ENTRIES-1:0] bypass_i,
     output logic        [NUM_ENTRIES-1:0] accept_o,
-    output sum_t        [            1:0] step_pair_o,
-    output sum_t                          step_o,
+    output sum_t        [            1:0] step_upper_pair_o,
+    output sum_t        [            1:0] step_lower_pair_o,
+    output sum_t                          step_upper_o,
+    output sum_t                          step_lower_o,
     output logic                          urgent_o,
     output logic                          requested_o,
     output logic                          accepted_o,
@@ -63,44 +67,47 @@ module bdt_adm_queue
   entry_id_t   [NUM_ENTRIES-1:0]             order_q;
   entry_mask_t                               shared_q;
   entry_mask_t                               candidate_q;
-  sum_t        [            1:0]             step_pair;
+  sum_t        [            1:0]             step_upper_pair;
+  sum_t        [            1:0]             step_lower_pair;
 
   // ==========================================================================
   // Scan
   // ==========================================================================
 
   bdt_adm_scan #(
-      .NUM_ENTRIES(NUM_ENTRIES)
+      .NUM_ENTRIES        (NUM_ENTRIES),
+      .PROGRESSIVE_ENTRIES(PROGRESSIVE_ENTRIES)
   ) u_scan (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .cfg_i           (cfg_i),
-      .candidate_i     (candidate_i),
-      .req_i           (req_i),
-      .in_flight_i     (in_flight_i),
-      .shared_i        (shared_i),
-      .urgent_i        (urgent_i),
-      .frozen_i        (frozen_i),
-      .fallback_i      (fallback_i),
-      .hold_i          (hold_i),
-      .max_suffix_i    (max_suffix_i),
-      .min_suffix_i    (min_suffix_i),
-      .granted_i       (granted_i),
-      .bypass_i        (bypass_i),
-      .order_i         (order_q),
-      .shared_copy_i   (shared_q),
-      .candidate_copy_i(candidate_q),
-      .head_i          (head_q),
-      .slot_entry_i    (slot_entry_q),
-      .accept_dir_i    (accept_dir_q),
-      .accept_o        (accept_d),
-      .accept_dir_o    (accept_dir_d),
-      .head_o          (head_d),
-      .slot_entry_o    (slot_entry_d),
-      .denied_o        (denied_d),
-      .step_pair_o     (step_pair),
-      .urgent_o        (urgent_o),
-      .requested_o     (requested_o)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .cfg_i            (cfg_i),
+      .candidate_i      (candidate_i),
+      .req_i            (req_i),
+      .in_flight_i      (in_flight_i),
+      .shared_i         (shared_i),
+      .urgent_i         (urgent_i),
+      .frozen_i         (frozen_i),
+      .fallback_i       (fallback_i),
+      .hold_i           (hold_i),
+      .max_suffix_i     (max_suffix_i),
+      .min_suffix_i     (min_suffix_i),
+      .granted_i        (granted_i),
+      .bypass_i         (bypass_i),
+      .order_i          (order_q),
+      .shared_copy_i    (shared_q),
+      .candidate_copy_i (candidate_q),
+      .head_i           (head_q),
+      .slot_entry_i     (slot_entry_q),
+      .accept_dir_i     (accept_dir_q),
+      .accept_o         (accept_d),
+      .accept_dir_o     (accept_dir_d),
+      .head_o           (head_d),
+      .slot_entry_o     (slot_entry_d),
+      .denied_o         (denied_d),
+      .step_upper_pair_o(step_upper_pair),
+      .step_lower_pair_o(step_lower_pair),
+      .urgent_o         (urgent_o),
+      .requested_o      (requested_o)
   );
 
   // ==========================================================================
@@ -138,10 +145,12 @@ module bdt_adm_queue
     end
   end
 
-  assign accept_o    = accept_q;
-  assign step_pair_o = step_pair;
-  assign step_o      = step_pair[0] + step_pair[1];
-  assign accepted_o  = |accept_q;
+  assign accept_o          = accept_q;
+  assign step_upper_pair_o = step_upper_pair;
+  assign step_lower_pair_o = step_lower_pair;
+  assign step_upper_o      = step_upper_pair[0] + step_upper_pair[1];
+  assign step_lower_o      = step_lower_pair[0] + step_lower_pair[1];
+  assign accepted_o        = |accept_q;
 
   // ==========================================================================
   // Assertions

@@ -7,7 +7,9 @@
 module bdt_adm_scan
   import bdt_pkg::*;
 #(
-    parameter int unsigned NUM_ENTRIES = MaxEntries
+    parameter int unsigned                  NUM_ENTRIES         = MaxEntries,
+    // Entries of progressive modules, whose steps are charged as a range
+    parameter logic        [MaxEntries-1:0] PROGRESSIVE_ENTRIES = '0
 ) (
     // Clock and reset serve the assertions only
     /* verilator lint_off UNUSEDSIGNAL */
@@ -41,7 +43,8 @@ module bdt_adm_scan
     output entry_id_t   [            1:0]                  head_o,
     output entry_id_t   [            1:0][NUM_ENTRIES-1:0] slot_entry_o,
     output logic        [NUM_ENTRIES-1:0]                  denied_o,
-    output sum_t        [            1:0]                  step_pair_o,
+    output sum_t        [            1:0]                  step_upper_pair_o,
+    output sum_t        [            1:0]                  step_lower_pair_o,
     output logic                                           urgent_o,
     output logic                                           requested_o
 );
@@ -65,6 +68,8 @@ module bdt_adm_scan
   localparam int unsigned GroupCertain = 0;
   localparam int unsigned GroupShared  = 1;
   localparam int unsigned ScanSlots    = Groups * NUM_ENTRIES;
+
+  localparam entry_mask_t Progressive = PROGRESSIVE_ENTRIES[NUM_ENTRIES-1:0];
 
   `BDT_ASSERT_INIT(ScanEntriesFit, NUM_ENTRIES >= 1 && NUM_ENTRIES <= MaxEntries)
 
@@ -140,30 +145,47 @@ module bdt_adm_scan
   end
 
   // ==========================================================================
-  // Exact step of S2 and certain total
+  // Upper and lower steps of S2 and certain total
   // ==========================================================================
 
-  // The step S2 makes in this cycle is fixed by registers: the grant comes
+  // The steps S2 makes in this cycle are fixed by registers: the grant comes
   // from the accept registers of every domain and the registered freeze,
-  // and its sign from accept_dir_i.
-  value_t    [NUM_ENTRIES-1:0] step_operand;
-  sum_pair_t                   step_pair;
+  // and its sign from accept_dir_i. A progressive entry moves only the upper
+  // step when ON and only the lower step when OFF.
+  value_t    [NUM_ENTRIES-1:0] step_upper_operand;
+  value_t    [NUM_ENTRIES-1:0] step_lower_operand;
+  sum_pair_t                   step_upper_pair;
+  sum_pair_t                   step_lower_pair;
 
   always_comb begin
+    logic on;
     for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
-      step_operand[e] = {ValueWidth{granted_i[e]}}
-                      & ((accept_dir_i[e] == DirOn) ? weight[e] : -weight[e]);
+      on                    = accept_dir_i[e] == DirOn;
+      step_upper_operand[e] = {ValueWidth{granted_i[e] && (on || !Progressive[e])}}
+                            & (on ? weight[e] : -weight[e]);
+      step_lower_operand[e] = {ValueWidth{granted_i[e] && (!on || !Progressive[e])}}
+                            & (on ? weight[e] : -weight[e]);
     end
   end
 
   bdt_adm_csa_tree #(
       .OPERANDS(NUM_ENTRIES),
       .WIDTH   (ValueWidth)
-  ) u_step_tree (
+  ) u_step_upper_tree (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
-      .operand_i(step_operand),
-      .pair_o   (step_pair)
+      .operand_i(step_upper_operand),
+      .pair_o   (step_upper_pair)
+  );
+
+  bdt_adm_csa_tree #(
+      .OPERANDS(NUM_ENTRIES),
+      .WIDTH   (ValueWidth)
+  ) u_step_lower_tree (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .operand_i(step_lower_operand),
+      .pair_o   (step_lower_pair)
   );
 
   // Total T of the pending certain entries, which every shared slot adds
@@ -193,11 +215,11 @@ module bdt_adm_scan
     return !total[SumWidth-1];
   endfunction
 
-  // U + max(0, h + maxE) <= window_up splits into U <= window_up and
-  // U + h + maxE <= window_up, because the windows that hold the new step
-  // may leave h out. The first joins the per-cycle budget in a room taken
-  // from the configuration; the second keeps the step h in carry-save form
-  // into every compare. The lower side mirrors it, and shared slots take
+  // U + max(0, hU + maxE) <= window_up splits into U <= window_up and
+  // U + hU + maxE <= window_up, because the windows that hold the new step
+  // may leave hU out. The first joins the per-cycle budget in a room taken
+  // from the configuration; the second keeps the step hU in carry-save form
+  // into every compare. The lower side mirrors it with hL, and shared slots take
   // the rooms less the certain total T. A pair is negated as ~a + ~b + 2,
   // and each room carries the 2 that the negated sum of its slot needs.
   budget_set_t budget;
@@ -216,7 +238,7 @@ module bdt_adm_scan
     lower_base   = sum_t'(budget.window_down) + min_suffix_i;
   end
 
-  // Certain rooms: window_up - maxE - h + 2 and window_down + minE + h.
+  // Certain rooms: window_up - maxE - hU + 2 and window_down + minE + hL.
   // Shared rooms: the per-cycle and window rooms less T, each + 2.
   sum_pair_t upper_window_room;
   sum_pair_t lower_window_room;
@@ -228,10 +250,13 @@ module bdt_adm_scan
   always_comb begin
     sum_pair_t upper_step_room;
     sum_pair_t lower_step_room;
-    upper_window_room   = carry_save(upper_base + sum_t'(4), ~step_pair[0], ~step_pair[1]);
-    lower_window_room   = carry_save(lower_base, step_pair[0], step_pair[1]);
-    upper_step_room     = carry_save(upper_base + sum_t'(6), ~step_pair[0], ~step_pair[1]);
-    lower_step_room     = carry_save(lower_base + sum_t'(2), step_pair[0], step_pair[1]);
+    upper_window_room   = carry_save(upper_base + sum_t'(4), ~step_upper_pair[0],
+                                     ~step_upper_pair[1]);
+    lower_window_room   = carry_save(lower_base, step_lower_pair[0], step_lower_pair[1]);
+    upper_step_room     = carry_save(upper_base + sum_t'(6), ~step_upper_pair[0],
+                                     ~step_upper_pair[1]);
+    lower_step_room     = carry_save(lower_base + sum_t'(2), step_lower_pair[0],
+                                     step_lower_pair[1]);
     upper_cycle_shared  = carry_save(upper_cycle + sum_t'(4), ~certain_total[0],
                                      ~certain_total[1]);
     upper_window_shared = compress(upper_step_room[0], upper_step_room[1], ~certain_total[0],
@@ -522,7 +547,8 @@ module bdt_adm_scan
   assign head_o       = head_d;
   assign slot_entry_o = slot_entry_d;
   assign denied_o     = denied_d;
-  assign step_pair_o  = step_pair;
+  assign step_upper_pair_o = step_upper_pair;
+  assign step_lower_pair_o = step_lower_pair;
   assign urgent_o     = urgent;
   assign requested_o  = |requested;
 
@@ -537,6 +563,7 @@ module bdt_adm_scan
   `BDT_ASSERT(OneStop, $onehot0(slot_stop))
   `BDT_ASSERT(OneUrgent, !scan_enable || $onehot0(urgent_entry))
   `BDT_ASSERT(BypassAlone, !(|bypass_i) || ($onehot(bypass_i) && accept_scan == '0 && !(|requested)))
+  `BDT_ASSERT(ProgressiveShared, (Progressive & ~(shared_i & shared_copy_i)) == '0)
   `BDT_ASSERT(HeadsInRange,
               head_i[GroupCertain] < entry_id_t'(NUM_ENTRIES)
               && head_i[GroupShared] < entry_id_t'(NUM_ENTRIES))
@@ -571,7 +598,8 @@ module bdt_adm_scan
   always_comb begin
     sum_t        upper;
     sum_t        lower;
-    sum_t        step;
+    sum_t        step_upper;
+    sum_t        step_lower;
     sum_t        upper_suffix;
     sum_t        lower_suffix;
     logic        stopped;
@@ -584,10 +612,19 @@ module bdt_adm_scan
     position = '0;
     entry    = '0;
     passes   = 1'b0;
-    step     = '0;
-    for (int unsigned e = 0; e < NUM_ENTRIES; e++) step += sum_t'(step_operand[e]);
-    upper_suffix = (step + max_suffix_i > sum_t'(0)) ? step + max_suffix_i : '0;
-    lower_suffix = (step + min_suffix_i < sum_t'(0)) ? step + min_suffix_i : '0;
+    step_upper = '0;
+    step_lower = '0;
+    for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+      if (granted_i[e] && accept_dir_i[e] == DirOn) begin
+        step_upper += sum_t'(cfg_i.entry[e].weight);
+        if (!Progressive[e]) step_lower += sum_t'(cfg_i.entry[e].weight);
+      end else if (granted_i[e]) begin
+        step_lower -= sum_t'(cfg_i.entry[e].weight);
+        if (!Progressive[e]) step_upper -= sum_t'(cfg_i.entry[e].weight);
+      end
+    end
+    upper_suffix = (step_upper + max_suffix_i > sum_t'(0)) ? step_upper + max_suffix_i : '0;
+    lower_suffix = (step_lower + min_suffix_i < sum_t'(0)) ? step_lower + min_suffix_i : '0;
 
     reference_accept = '0;
     reference_head   = head_i;

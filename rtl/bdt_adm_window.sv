@@ -9,7 +9,8 @@ module bdt_adm_window
 (
     input  logic clk_i,
     input  logic rst_ni,
-    input  sum_t step_i,
+    input  sum_t step_upper_i,
+    input  sum_t step_lower_i,
     output sum_t max_suffix_o,
     output sum_t min_suffix_o
 );
@@ -22,9 +23,10 @@ module bdt_adm_window
   // Registers
   // ==========================================================================
 
-  // history_q[0] is the newest step. max_q[k] and min_q[k] are the extrema of
-  // the sums of the newest 0 to k + 1 steps.
-  sum_t [HistoryLength-1:0] history_q, history_d;
+  // Index 0 of each history is the newest step. max_q[k] is the largest sum
+  // of the newest 0 to k + 1 upper steps, min_q[k] the smallest of the lower.
+  sum_t [HistoryLength-1:0] history_upper_q, history_upper_d;
+  sum_t [HistoryLength-1:0] history_lower_q, history_lower_d;
   sum_t [HistoryLength-1:0] max_q, max_d;
   sum_t [HistoryLength-1:0] min_q, min_d;
 
@@ -37,10 +39,11 @@ module bdt_adm_window
   always_comb begin
     sum_t upper;
     sum_t lower;
-    history_d = {history_q[HistoryLength-2:0], step_i};
+    history_upper_d = {history_upper_q[HistoryLength-2:0], step_upper_i};
+    history_lower_d = {history_lower_q[HistoryLength-2:0], step_lower_i};
     for (int unsigned k = 0; k < HistoryLength; k++) begin
-      upper    = step_i + ((k == 0) ? sum_t'(0) : max_q[k-1]);
-      lower    = step_i + ((k == 0) ? sum_t'(0) : min_q[k-1]);
+      upper    = step_upper_i + ((k == 0) ? sum_t'(0) : max_q[k-1]);
+      lower    = step_lower_i + ((k == 0) ? sum_t'(0) : min_q[k-1]);
       max_d[k] = (upper > sum_t'(0)) ? upper : sum_t'(0);
       min_d[k] = (lower < sum_t'(0)) ? lower : sum_t'(0);
     end
@@ -48,13 +51,15 @@ module bdt_adm_window
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      history_q <= '0;
-      max_q     <= '0;
-      min_q     <= '0;
+      history_upper_q <= '0;
+      history_lower_q <= '0;
+      max_q           <= '0;
+      min_q           <= '0;
     end else begin
-      history_q <= history_d;
-      max_q     <= max_d;
-      min_q     <= min_d;
+      history_upper_q <= history_upper_d;
+      history_lower_q <= history_lower_d;
+      max_q           <= max_d;
+      min_q           <= min_d;
     end
   end
 
@@ -66,24 +71,28 @@ module bdt_adm_window
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Reference extrema summed straight from the history
+  // Reference extrema summed straight from the histories
   sum_t history_max;
   sum_t history_min;
 
   always_comb begin
-    sum_t suffix;
-    suffix      = '0;
-    history_max = '0;
-    history_min = '0;
+    sum_t upper_suffix;
+    sum_t lower_suffix;
+    upper_suffix = '0;
+    lower_suffix = '0;
+    history_max  = '0;
+    history_min  = '0;
     for (int unsigned i = 0; i < HistoryLength; i++) begin
-      suffix = suffix + history_q[i];
-      if (suffix > history_max) history_max = suffix;
-      if (suffix < history_min) history_min = suffix;
+      upper_suffix = upper_suffix + history_upper_q[i];
+      lower_suffix = lower_suffix + history_lower_q[i];
+      if (upper_suffix > history_max) history_max = upper_suffix;
+      if (lower_suffix < history_min) history_min = lower_suffix;
     end
   end
 
   `BDT_ASSERT(SuffixMaxMatchesHistory, max_suffix_o == history_max)
   `BDT_ASSERT(SuffixMinMatchesHistory, min_suffix_o == history_min)
+  `BDT_ASSERT(LowerStepNotAboveUpper, step_lower_i <= step_upper_i)
 `endif
 
   `BDT_ASSERT_INIT(WindowHasHistory, WindowLength >= 3)

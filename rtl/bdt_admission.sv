@@ -7,11 +7,14 @@
 module bdt_admission
   import bdt_pkg::*;
 #(
-    parameter int unsigned       NUM_MODULES      = MaxModules,
-    parameter int unsigned       NUM_DOMAINS      = MaxDomains,
-    parameter int unsigned       NUM_ENTRIES      = MaxEntries,
-    parameter floorplan_t        FLOORPLAN        = DefaultFloorplan,
-    parameter domain_cfg_array_t RESET_DOMAIN_CFG = DefaultConfig.domain
+    parameter int unsigned           NUM_MODULES         = MaxModules,
+    parameter int unsigned           NUM_DOMAINS         = MaxDomains,
+    parameter int unsigned           NUM_ENTRIES         = MaxEntries,
+    parameter floorplan_t            FLOORPLAN           = DefaultFloorplan,
+    parameter domain_cfg_array_t     RESET_DOMAIN_CFG    = DefaultConfig.domain,
+    // Modules whose every step is charged as a range and whose entries are
+    // always shared; bdt_top takes them from progressive_modules.
+    parameter logic [MaxModules-1:0] PROGRESSIVE_MODULES = '0
 ) (
     input  logic                                          clk_i,
     // Assertions sample the reset in their disable condition
@@ -34,7 +37,8 @@ module bdt_admission
     output logic        [NUM_MODULES-1:0]                 grant_on_o,
     output logic        [NUM_MODULES-1:0]                 in_flight_o,
     output logic                                          s2_busy_o,
-    output sum_t        [NUM_DOMAINS-1:0]                 step_o,
+    output sum_t        [NUM_DOMAINS-1:0]                 step_upper_o,
+    output sum_t        [NUM_DOMAINS-1:0]                 step_lower_o,
     output logic        [NUM_DOMAINS-1:0][EntryIdWidth:0] denied_o
 );
 
@@ -106,6 +110,7 @@ module bdt_admission
         end
       end
     end
+    shared |= PROGRESSIVE_MODULES[NUM_MODULES-1:0];
   end
 
   // Candidates and classes of the reset configuration, the reset values of
@@ -143,15 +148,31 @@ module bdt_admission
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
         if (FLOORPLAN[d][e].valid && int'(FLOORPLAN[d][e].module_id) < NUM_MODULES) begin
-          result[d][e] = twice[FLOORPLAN[d][e].module_id];
+          result[d][e] = twice[FLOORPLAN[d][e].module_id]
+                      || PROGRESSIVE_MODULES[FLOORPLAN[d][e].module_id];
         end
       end
     end
     return result;
   endfunction
 
-  localparam entry_map_t ResetCandidate = reset_candidates();
-  localparam entry_map_t ResetShared = reset_shared(ResetCandidate);
+  // Entries of the modules charged as a range
+  function automatic entry_map_t progressive_entries();
+    entry_map_t result;
+    result = '0;
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        if (FLOORPLAN[d][e].valid && int'(FLOORPLAN[d][e].module_id) < NUM_MODULES) begin
+          result[d][e] = PROGRESSIVE_MODULES[FLOORPLAN[d][e].module_id];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  localparam entry_map_t ResetCandidate   = reset_candidates();
+  localparam entry_map_t ResetShared      = reset_shared(ResetCandidate);
+  localparam entry_map_t ProgressiveEntry = progressive_entries();
 
   // ==========================================================================
   // Per-entry views of module state
@@ -193,47 +214,53 @@ module bdt_admission
   logic [NUM_DOMAINS-1:0][NUM_ENTRIES-1:0] bypass;
   sum_t [NUM_DOMAINS-1:0]                  max_suffix;
   sum_t [NUM_DOMAINS-1:0]                  min_suffix;
-  sum_t [NUM_DOMAINS-1:0][            1:0] step_pair;
+  sum_t [NUM_DOMAINS-1:0][            1:0] step_upper_pair;
+  sum_t [NUM_DOMAINS-1:0][            1:0] step_lower_pair;
   logic [NUM_DOMAINS-1:0]                  domain_urgent;
   logic [NUM_DOMAINS-1:0]                  domain_requested;
   logic [NUM_DOMAINS-1:0]                  domain_accepted;
-  sum_t [NUM_DOMAINS-1:0]                  step;
+  sum_t [NUM_DOMAINS-1:0]                  step_upper;
+  sum_t [NUM_DOMAINS-1:0]                  step_lower;
 
   for (genvar d = 0; d < NUM_DOMAINS; d++) begin : gen_domain
     bdt_adm_queue #(
-        .NUM_ENTRIES    (NUM_ENTRIES),
-        .RESET_ORDER    (RESET_DOMAIN_CFG[d].order),
-        .RESET_CANDIDATE(ResetCandidate[d]),
-        .RESET_SHARED   (ResetShared[d])
+        .NUM_ENTRIES        (NUM_ENTRIES),
+        .PROGRESSIVE_ENTRIES(ProgressiveEntry[d]),
+        .RESET_ORDER        (RESET_DOMAIN_CFG[d].order),
+        .RESET_CANDIDATE    (ResetCandidate[d]),
+        .RESET_SHARED       (ResetShared[d])
     ) u_queue (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .cfg_i       (domain_cfg_i[d]),
-        .candidate_i (candidate[d]),
-        .req_i       (entry_req[d]),
-        .in_flight_i (entry_in_flight[d]),
-        .shared_i    (entry_shared[d]),
-        .urgent_i    (entry_urgent[d]),
-        .frozen_i    (frozen_q[d]),
-        .fallback_i  (fallback_q[d]),
-        .hold_i      (hold_i),
-        .max_suffix_i(max_suffix[d]),
-        .min_suffix_i(min_suffix[d]),
-        .granted_i   (entry_granted[d]),
-        .bypass_i    (bypass[d]),
-        .accept_o    (accept[d]),
-        .step_pair_o (step_pair[d]),
-        .step_o      (step[d]),
-        .urgent_o    (domain_urgent[d]),
-        .requested_o (domain_requested[d]),
-        .accepted_o  (domain_accepted[d]),
-        .denied_o    (denied_o[d])
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .cfg_i            (domain_cfg_i[d]),
+        .candidate_i      (candidate[d]),
+        .req_i            (entry_req[d]),
+        .in_flight_i      (entry_in_flight[d]),
+        .shared_i         (entry_shared[d]),
+        .urgent_i         (entry_urgent[d]),
+        .frozen_i         (frozen_q[d]),
+        .fallback_i       (fallback_q[d]),
+        .hold_i           (hold_i),
+        .max_suffix_i     (max_suffix[d]),
+        .min_suffix_i     (min_suffix[d]),
+        .granted_i        (entry_granted[d]),
+        .bypass_i         (bypass[d]),
+        .accept_o         (accept[d]),
+        .step_upper_pair_o(step_upper_pair[d]),
+        .step_lower_pair_o(step_lower_pair[d]),
+        .step_upper_o     (step_upper[d]),
+        .step_lower_o     (step_lower[d]),
+        .urgent_o         (domain_urgent[d]),
+        .requested_o      (domain_requested[d]),
+        .accepted_o       (domain_accepted[d]),
+        .denied_o         (denied_o[d])
     );
 
     bdt_adm_window u_window (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
-        .step_i      (step[d]),
+        .step_upper_i(step_upper[d]),
+        .step_lower_i(step_lower[d]),
         .max_suffix_o(max_suffix[d]),
         .min_suffix_o(min_suffix[d])
     );
@@ -273,7 +300,8 @@ module bdt_admission
 
   assign grant_o     = grant;
   assign in_flight_o = in_flight;
-  assign step_o      = step;
+  assign step_upper_o = step_upper;
+  assign step_lower_o = step_lower;
 
   // ==========================================================================
   // Aging and urgency
@@ -301,10 +329,11 @@ module bdt_admission
   // ==========================================================================
 
   bdt_adm_bypass #(
-      .NUM_MODULES(NUM_MODULES),
-      .NUM_DOMAINS(NUM_DOMAINS),
-      .NUM_ENTRIES(NUM_ENTRIES),
-      .FLOORPLAN  (FLOORPLAN)
+      .NUM_MODULES        (NUM_MODULES),
+      .NUM_DOMAINS        (NUM_DOMAINS),
+      .NUM_ENTRIES        (NUM_ENTRIES),
+      .FLOORPLAN          (FLOORPLAN),
+      .PROGRESSIVE_MODULES(PROGRESSIVE_MODULES)
   ) u_bypass (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
@@ -317,7 +346,8 @@ module bdt_admission
       .hold_i            (hold_i),
       .max_suffix_i      (max_suffix),
       .min_suffix_i      (min_suffix),
-      .step_pair_i       (step_pair),
+      .step_upper_pair_i (step_upper_pair),
+      .step_lower_pair_i (step_lower_pair),
       .domain_urgent_i   (domain_urgent),
       .domain_requested_i(domain_requested),
       .domain_accepted_i (domain_accepted),
@@ -347,25 +377,42 @@ module bdt_admission
                     && entry_shared[d] == ResetShared[d][NUM_ENTRIES-1:0]))
   end
 
+  // A domain without an entry of a progressive module has one exact step.
+  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : gen_step_check
+    if (ProgressiveEntry[d][NUM_ENTRIES-1:0] == '0) begin : gen_exact
+      `BDT_ASSERT(StepsEqualWithoutProgressive, step_upper[d] == step_lower[d])
+    end
+  end
+
 `ifndef SYNTHESIS
   // Steps summed again from the grant and the module directions, which S2
   // keeps apart from the accepted directions of each queue
-  sum_t [NUM_DOMAINS-1:0] step_check;
+  sum_t [NUM_DOMAINS-1:0] step_upper_check;
+  sum_t [NUM_DOMAINS-1:0] step_lower_check;
 
   always_comb begin
-    step_check = '0;
+    int unsigned m;
+    sum_t        weight;
+    step_upper_check = '0;
+    step_lower_check = '0;
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
-        if (FLOORPLAN[d][e].valid && int'(FLOORPLAN[d][e].module_id) < NUM_MODULES
-            && candidate[d][e] && grant[int'(FLOORPLAN[d][e].module_id)]) begin
-          step_check[d] += grant_on_o[int'(FLOORPLAN[d][e].module_id)] ?
-              sum_t'(domain_cfg_i[d].entry[e].weight) : -sum_t'(domain_cfg_i[d].entry[e].weight);
+        m      = int'(FLOORPLAN[d][e].module_id);
+        weight = sum_t'(domain_cfg_i[d].entry[e].weight);
+        if (FLOORPLAN[d][e].valid && m < NUM_MODULES && candidate[d][e] && grant[m]) begin
+          if (grant_on_o[m]) begin
+            step_upper_check[d] += weight;
+            if (!PROGRESSIVE_MODULES[m]) step_lower_check[d] += weight;
+          end else begin
+            step_lower_check[d] -= weight;
+            if (!PROGRESSIVE_MODULES[m]) step_upper_check[d] -= weight;
+          end
         end
       end
     end
   end
 
-  `BDT_ASSERT(StepMatchesGrant, step == step_check)
+  `BDT_ASSERT(StepMatchesGrant, step_upper == step_upper_check && step_lower == step_lower_check)
 `endif
 
 endmodule

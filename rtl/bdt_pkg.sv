@@ -653,6 +653,22 @@ package bdt_pkg;
     return table_out;
   endfunction
 
+  // Modules whose every step is charged as a range: used rows with two or
+  // more wired sub-entries, in a build with the sequencer
+  function automatic logic [MaxModules-1:0] progressive_modules(
+      input int unsigned num_modules, input progressive_map_t progressive_map,
+      input int unsigned num_progressive, input bit progressive);
+    logic [MaxModules-1:0] modules;
+    modules = '0;
+    for (int unsigned r = 0; r < num_progressive && r < MaxProgressive; r++) begin
+      if (progressive && (progressive_map[r].sub_count >= sub_count_t'(2))
+          && (int'(progressive_map[r].module_id) < num_modules)) begin
+        modules[progressive_map[r].module_id] = 1'b1;
+      end
+    end
+    return modules;
+  endfunction
+
   // Whole-module weights, as in a build without the sequencer. The top level's
   // reset set takes the per-sub-entry weights when the sequencer is built.
   // Every argument is given, because the simulator cannot evaluate the

@@ -14,7 +14,8 @@ module bdt_telemetry
   input  logic                                          rst_ni,
   /* verilator lint_on SYNCASYNCNET */
   input  logic      [NUM_DOMAINS-1:0][EntryIdWidth:0]   denied_i,
-  input  sum_t      [NUM_DOMAINS-1:0]                   step_i,
+  input  sum_t      [NUM_DOMAINS-1:0]                   step_upper_i,
+  input  sum_t      [NUM_DOMAINS-1:0]                   step_lower_i,
   input  throttle_e [NUM_DOMAINS-1:0]                   throttle_i,
   input  logic                                          clear_i,
   output logic      [NUM_DOMAINS-1:0][ COUNT_WIDTH-1:0] denied_count_o,
@@ -53,15 +54,18 @@ module bdt_telemetry
   // before it reaches a counter and lands one cycle later. The admission
   // queues register their denied entries themselves, so denied counts
   // arrive a cycle after their scan and go straight to the counters.
-  sum_t    [NUM_DOMAINS-1:0] step_q;
+  sum_t    [NUM_DOMAINS-1:0] step_upper_q;
+  sum_t    [NUM_DOMAINS-1:0] step_lower_q;
   logic    [NUM_DOMAINS-1:0] throttled_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      step_q      <= '0;
-      throttled_q <= '0;
+      step_upper_q <= '0;
+      step_lower_q <= '0;
+      throttled_q  <= '0;
     end else begin
-      step_q <= step_i;
+      step_upper_q <= step_upper_i;
+      step_lower_q <= step_lower_i;
       for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
         throttled_q[d] <= throttle_i[d] != ThrottleNone;
       end
@@ -81,8 +85,8 @@ module bdt_telemetry
     ramp_t rise;
     ramp_t fall;
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
-      rise = step_q[d][SumWidth-1] ? '0 : ramp_t'(step_q[d]);
-      fall = step_q[d][SumWidth-1] ? ramp_t'(-step_q[d]) : '0;
+      rise = step_upper_q[d][SumWidth-1] ? '0 : ramp_t'(step_upper_q[d]);
+      fall = step_lower_q[d][SumWidth-1] ? ramp_t'(-step_lower_q[d]) : '0;
 
       denied_count_d[d]   = saturating_add(denied_count_q[d], denied_i[d]);
       throttle_count_d[d] = saturating_add(throttle_count_q[d], denied_t'(throttled_q[d]));

@@ -65,6 +65,10 @@ module bdt_top
       PROGRESSIVE_EN
   );
 
+  localparam logic [MaxModules-1:0] ProgressiveModules = progressive_modules(
+      NUM_MODULES, PROGRESSIVE_MAP, NUM_PROGRESSIVE, PROGRESSIVE_EN
+  );
+
   // Weights and enables of each row's module in the reset set, lowest
   // domain first
   function automatic prog_weights_array_t reset_weights();
@@ -290,7 +294,8 @@ module bdt_top
   // ==========================================================================
 
   logic                                          s2_busy;
-  sum_t        [NUM_DOMAINS-1:0]                 step;
+  sum_t        [NUM_DOMAINS-1:0]                 step_upper;
+  sum_t        [NUM_DOMAINS-1:0]                 step_lower;
   logic        [NUM_DOMAINS-1:0][EntryIdWidth:0] denied;
   domain_cfg_t [NUM_DOMAINS-1:0]                 charged_cfg;
 
@@ -312,11 +317,12 @@ module bdt_top
   end
 
   bdt_admission #(
-    .NUM_MODULES     (NUM_MODULES),
-    .NUM_DOMAINS     (NUM_DOMAINS),
-    .NUM_ENTRIES     (NUM_ENTRIES),
-    .FLOORPLAN       (FLOORPLAN),
-    .RESET_DOMAIN_CFG(RESET_CONFIG.domain)
+    .NUM_MODULES        (NUM_MODULES),
+    .NUM_DOMAINS        (NUM_DOMAINS),
+    .NUM_ENTRIES        (NUM_ENTRIES),
+    .FLOORPLAN          (FLOORPLAN),
+    .RESET_DOMAIN_CFG   (RESET_CONFIG.domain),
+    .PROGRESSIVE_MODULES(ProgressiveModules)
   ) u_admission (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
@@ -334,7 +340,8 @@ module bdt_top
     .grant_on_o       (grant_on),
     .in_flight_o      (in_flight),
     .s2_busy_o        (s2_busy),
-    .step_o           (step),
+    .step_upper_o     (step_upper),
+    .step_lower_o     (step_lower),
     .denied_o         (denied)
   );
 
@@ -349,7 +356,8 @@ module bdt_top
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
     .denied_i        (denied),
-    .step_i          (step),
+    .step_upper_i    (step_upper),
+    .step_lower_i    (step_lower),
     .throttle_i      (throttle_o),
     .clear_i         (telemetry_clear),
     .denied_count_o  (denied_count),

@@ -229,7 +229,7 @@ b2_free:            read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_
 b2_protocol:        read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2 -G SHARED=0 -G LEVEL=0 -G FREE_ORDER=1 -G FREE_AGING=1 -G PROTOCOL=1
 b2_cover:           read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_b2 -G SHARED=0 -G COVER=1
 engine:             hierarchy -top bdt_formal_engine
-engine:             cutpoint -noscopeinfo w:*u_queue.accept_o w:*u_queue.step_pair_o w:*u_queue.step_o w:*u_queue.urgent_o w:*u_queue.requested_o w:*u_queue.accepted_o w:*u_queue.denied_o
+engine:             cutpoint -noscopeinfo w:*u_queue.accept_o w:*u_queue.step_upper_pair_o w:*u_queue.step_lower_pair_o w:*u_queue.step_upper_o w:*u_queue.step_lower_o w:*u_queue.urgent_o w:*u_queue.requested_o w:*u_queue.accepted_o w:*u_queue.denied_o
 engine:             prep -top bdt_formal_engine
 port:               prep -top bdt_formal_queue_port
 queue:              prep -top bdt_formal_queue
@@ -256,29 +256,29 @@ budget_first:       cutpoint -noscopeinfo w:*u_scan.slot_over
 budget_head:        flatten
 budget_head:        cutpoint -noscopeinfo w:*u_scan.slot_over
 budget_check_0:      flatten
-budget_check_0:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_pair
+budget_check_0:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_upper_pair w:*u_scan.step_lower_pair
 budget_check_1:      flatten
-budget_check_1:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_pair
+budget_check_1:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_upper_pair w:*u_scan.step_lower_pair
 budget_check_2:      flatten
-budget_check_2:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_pair
+budget_check_2:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_upper_pair w:*u_scan.step_lower_pair
 budget_check_3:      flatten
-budget_check_3:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_pair
+budget_check_3:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_upper_pair w:*u_scan.step_lower_pair
 budget_check_4:      flatten
-budget_check_4:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_pair
+budget_check_4:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_upper_pair w:*u_scan.step_lower_pair
 budget_check_5:      flatten
-budget_check_5:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_pair
+budget_check_5:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_upper_pair w:*u_scan.step_lower_pair
 budget_check_6:      flatten
-budget_check_6:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_pair
+budget_check_6:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_upper_pair w:*u_scan.step_lower_pair
 budget_check_7:      flatten
-budget_check_7:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_pair
+budget_check_7:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_upper_pair w:*u_scan.step_lower_pair
 budget_check_8:      flatten
-budget_check_8:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_pair
+budget_check_8:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_upper_pair w:*u_scan.step_lower_pair
 budget_check_9:      flatten
-budget_check_9:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_pair
+budget_check_9:      cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_upper_pair w:*u_scan.step_lower_pair
 budget_check_10:     flatten
-budget_check_10:     cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_pair
+budget_check_10:     cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_upper_pair w:*u_scan.step_lower_pair
 budget_check_11:     flatten
-budget_check_11:     cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_pair
+budget_check_11:     cutpoint -noscopeinfo w:*u_scan.certain_sum w:*u_scan.shared_up_sum w:*u_scan.shared_down_sum w:*u_scan.certain_total w:*u_scan.step_upper_pair w:*u_scan.step_lower_pair
 budget_rotation:    flatten
 budget_rotation:    cutpoint -noscopeinfo w:*u_scan.slot_over w:*u_scan.urgent_pass
 

@@ -154,7 +154,8 @@ module bdt_formal_b2_engine
     .grant_on_o        (grant_on),
     .in_flight_o       (in_flight),
     .s2_busy_o         (s2_busy),
-    .step_o            (step),
+    .step_upper_o      (step),
+    .step_lower_o      (),
     .denied_o          ()
   );
 

@@ -65,7 +65,8 @@ module bdt_formal_dut
     .grant_on_o        (grant_on_o),
     .in_flight_o       (in_flight_o),
     .s2_busy_o         (s2_busy_o),
-    .step_o            (step_o),
+    .step_upper_o      (step_o),
+    .step_lower_o      (),
     .denied_o          ()
   );
 

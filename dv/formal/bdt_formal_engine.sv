@@ -108,7 +108,8 @@ module bdt_formal_engine
     .grant_on_o        (grant_on),
     .in_flight_o       (in_flight),
     .s2_busy_o         (s2_busy),
-    .step_o            (step),
+    .step_upper_o      (step),
+    .step_lower_o      (),
     .denied_o          ()
   );
 
@@ -227,7 +228,9 @@ module bdt_formal_engine
     // below is all the engine gets of them.
     logic        [NumEntries-1:0] accept;
     sum_t                         queue_step;
+    sum_t                         queue_step_lower;
     sum_t        [1:0]            step_pair;
+    sum_t        [1:0]            step_lower_pair;
     logic                         requested;
     logic                         accepted;
     logic        [NumEntries-1:0] candidate;
@@ -246,25 +249,27 @@ module bdt_formal_engine
     sum_t        [NumEntries-1:0] weight;
     budget_set_t                  normal;
 
-    assign accept          = u_admission.accept[D];
-    assign queue_step      = u_admission.step[D];
-    assign step_pair       = u_admission.step_pair[D];
-    assign requested       = u_admission.domain_requested[D];
-    assign accepted        = u_admission.domain_accepted[D];
-    assign candidate       = u_admission.candidate[D];
-    assign shared          = u_admission.entry_shared[D];
-    assign granted         = u_admission.entry_granted[D];
-    assign entry_in_flight = u_admission.entry_in_flight[D];
-    assign bypass          = u_admission.bypass[D];
-    assign req             = u_admission.entry_req[D];
-    assign frozen          = u_admission.frozen_q[D];
-    assign s1_fallback     = u_admission.fallback_q[D];
-    assign max_suffix      = u_admission.max_suffix[D];
-    assign min_suffix      = u_admission.min_suffix[D];
-    assign engine_max      = u_admission.gen_domain[D].u_window.max_q;
-    assign engine_min      = u_admission.gen_domain[D].u_window.min_q;
-    assign fit             = u_admission.u_bypass.fit_in_force_q[D];
-    assign normal          = domain_cfg[D].normal;
+    assign accept           = u_admission.accept[D];
+    assign queue_step       = u_admission.step_upper[D];
+    assign queue_step_lower = u_admission.step_lower[D];
+    assign step_pair        = u_admission.step_upper_pair[D];
+    assign step_lower_pair  = u_admission.step_lower_pair[D];
+    assign requested        = u_admission.domain_requested[D];
+    assign accepted         = u_admission.domain_accepted[D];
+    assign candidate        = u_admission.candidate[D];
+    assign shared           = u_admission.entry_shared[D];
+    assign granted          = u_admission.entry_granted[D];
+    assign entry_in_flight  = u_admission.entry_in_flight[D];
+    assign bypass           = u_admission.bypass[D];
+    assign req              = u_admission.entry_req[D];
+    assign frozen           = u_admission.frozen_q[D];
+    assign s1_fallback      = u_admission.fallback_q[D];
+    assign max_suffix       = u_admission.max_suffix[D];
+    assign min_suffix       = u_admission.min_suffix[D];
+    assign engine_max       = u_admission.gen_domain[D].u_window.max_q;
+    assign engine_min       = u_admission.gen_domain[D].u_window.min_q;
+    assign fit              = u_admission.u_bypass.fit_in_force_q[D];
+    assign normal           = domain_cfg[D].normal;
 
     for (genvar e = 0; e < NumEntries; e++) begin : g_weight
       assign weight[e] = sum_t'(domain_cfg[D].entry[e].weight);
@@ -427,13 +432,20 @@ module bdt_formal_engine
     logic contract_flags;
     logic contract_step;
     logic contract_range;
+    logic contract_exact;
 
     assign contract_accept = (accept & ~allowed_q) == '0 && (bypass_q & ~accept) == '0;
     assign contract_scan   = accept == '0 || bypass_q != '0 || !range_q || scan_fits;
     assign contract_flags  = requested == (requesting != '0) && accepted == (accept != '0)
-                          && step_pair[0] + step_pair[1] == queue_step;
-    assign contract_step   = queue_step == step_plain;
-    assign contract_range  = queue_step <= sum_t'(StepMax) && queue_step >= -sum_t'(StepMax);
+                          && step_pair[0] + step_pair[1] == queue_step
+                          && step_lower_pair[0] + step_lower_pair[1] == queue_step_lower;
+    assign contract_step   = queue_step == step_plain && queue_step_lower == step_plain;
+    assign contract_range  = queue_step <= sum_t'(StepMax) && queue_step >= -sum_t'(StepMax)
+                          && queue_step_lower <= sum_t'(StepMax)
+                          && queue_step_lower >= -sum_t'(StepMax);
+    // No entry of this harness is progressive, so the lower step equals the
+    // upper one (budget_ports, step item).
+    assign contract_exact  = queue_step_lower == queue_step;
 
     // ------------------------------------------------------------------------
     // Lemmas
@@ -572,6 +584,7 @@ module bdt_formal_engine
         // scan lemma (budget_ports_scan). Each group takes only what it needs, so
         // the rest of the engine stays out of its cone.
         assume (contract_range);
+        assume (contract_exact);
         if (LEMMA == LemmaRoom || LEMMA == LemmaFit || LEMMA == LemmaBudget) begin
           assume (contract_flags);
         end

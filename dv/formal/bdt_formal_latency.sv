@@ -220,6 +220,7 @@ module bdt_formal_latency
   logic     [NumModules-1:0] in_flight;
   logic                      s2_busy;
   sum_t     [NumDomains-1:0] step;
+  sum_t     [NumDomains-1:0] step_lower;
 
   assign req      = req_i;
   assign fallback = FALLBACK ? fallback_i : '0;
@@ -247,7 +248,8 @@ module bdt_formal_latency
     .grant_on_o        (grant_on),
     .in_flight_o       (in_flight),
     .s2_busy_o         (s2_busy),
-    .step_o            (step),
+    .step_upper_o      (step),
+    .step_lower_o      (step_lower),
     .denied_o          ()
   );
 
@@ -465,7 +467,8 @@ module bdt_formal_latency
   logic      [NumDomains-1:0][NumEntries-1:0]    shared_live;
   logic      [NumDomains-1:0][NumEntries-1:0]    candidate_copy;
   logic      [NumDomains-1:0][NumEntries-1:0]    candidate_live;
-  sum_t      [NumDomains-1:0][HistoryLength-1:0] history_q;
+  sum_t      [NumDomains-1:0][HistoryLength-1:0] history_upper_q;
+  sum_t      [NumDomains-1:0][HistoryLength-1:0] history_lower_q;
   sum_t      [NumDomains-1:0][HistoryLength-1:0] max_q;
   sum_t      [NumDomains-1:0][HistoryLength-1:0] min_q;
 
@@ -476,7 +479,8 @@ module bdt_formal_latency
     assign shared_live[d]    = u_admission.gen_domain[d].u_queue.shared_i;
     assign candidate_copy[d] = u_admission.gen_domain[d].u_queue.candidate_q;
     assign candidate_live[d] = u_admission.gen_domain[d].u_queue.candidate_i;
-    assign history_q[d]      = u_admission.gen_domain[d].u_window.history_q;
+    assign history_upper_q[d] = u_admission.gen_domain[d].u_window.history_upper_q;
+    assign history_lower_q[d] = u_admission.gen_domain[d].u_window.history_lower_q;
     assign max_q[d]          = u_admission.gen_domain[d].u_window.max_q;
     assign min_q[d]          = u_admission.gen_domain[d].u_window.min_q;
   end
@@ -558,7 +562,8 @@ module bdt_formal_latency
       end
       scan_enable[d] = !frozen_q[d] && order_copy[d] == domain_cfg[d].order[NumEntries-1:0]
                     && shared_copy[d] == shared_live[d] && candidate_copy[d] == candidate_live[d];
-      scan_clear[d]  = max_suffix[d] == '0 && min_suffix[d] == '0 && step[d] == '0;
+      scan_clear[d]  = max_suffix[d] == '0 && min_suffix[d] == '0 && step[d] == '0
+                    && step_lower[d] == '0;
       one_urgent[d]  = (entry_urgent[d] & (entry_urgent[d] - 1'b1)) == '0;
     end
   end
@@ -605,10 +610,12 @@ module bdt_formal_latency
       // accept nothing else, so their steps are zero and leave the window.
       window_ok[d] = 1'b1;
       if (first_domain[d] && run >= RunWidth'(2)) begin
-        window_ok[d] &= step[d] == '0 && (accept_q[d] & ~first_entry[d]) == '0;
+        window_ok[d] &= step[d] == '0 && step_lower[d] == '0
+                     && (accept_q[d] & ~first_entry[d]) == '0;
         for (int unsigned k = 0; k < HistoryLength; k++) begin
           if (run >= RunWidth'(k + 3)) begin
-            window_ok[d] &= history_q[d][k] == '0 && max_q[d][k] == '0 && min_q[d][k] == '0;
+            window_ok[d] &= history_upper_q[d][k] == '0 && history_lower_q[d][k] == '0
+                         && max_q[d][k] == '0 && min_q[d][k] == '0;
           end
         end
       end

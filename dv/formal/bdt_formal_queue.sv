@@ -5,9 +5,11 @@
 module bdt_formal_queue
   import bdt_pkg::*;
 #(
-  parameter int unsigned CHECK = 0,
-  parameter int unsigned SLOT  = 0,
-  parameter int unsigned CASE  = 4
+  parameter int unsigned                     CHECK       = 0,
+  parameter int unsigned                     SLOT        = 0,
+  parameter int unsigned                     CASE        = 4,
+  // Entries charged as a range, as those of a progressive module
+  parameter logic        [FormalEntries-1:0] PROGRESSIVE = '0
 ) (
   input  logic                           clk_i,
   input  logic                           rst_ni,
@@ -35,30 +37,33 @@ module bdt_formal_queue
   // Every input and every register is free, so a lemma proved here holds in
   // each queue of the engine, whatever drives it.
   bdt_adm_queue #(
-    .NUM_ENTRIES (NumEntries)
+    .NUM_ENTRIES         (NumEntries),
+    .PROGRESSIVE_ENTRIES (MaxEntries'(PROGRESSIVE))
   ) u_queue (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .cfg_i        (cfg_i),
-    .candidate_i  (candidate_i),
-    .req_i        (req_i),
-    .in_flight_i  (in_flight_i),
-    .shared_i     (shared_i),
-    .urgent_i     (urgent_i),
-    .frozen_i     (frozen_i),
-    .fallback_i   (fallback_i),
-    .hold_i       (hold_i),
-    .max_suffix_i (max_suffix_i),
-    .min_suffix_i (min_suffix_i),
-    .granted_i    (granted_i),
-    .bypass_i     (bypass_i),
-    .accept_o     (),
-    .step_pair_o  (),
-    .step_o       (),
-    .urgent_o     (),
-    .requested_o  (),
-    .accepted_o   (),
-    .denied_o     ()
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cfg_i             (cfg_i),
+    .candidate_i       (candidate_i),
+    .req_i             (req_i),
+    .in_flight_i       (in_flight_i),
+    .shared_i          (shared_i),
+    .urgent_i          (urgent_i),
+    .frozen_i          (frozen_i),
+    .fallback_i        (fallback_i),
+    .hold_i            (hold_i),
+    .max_suffix_i      (max_suffix_i),
+    .min_suffix_i      (min_suffix_i),
+    .granted_i         (granted_i),
+    .bypass_i          (bypass_i),
+    .accept_o          (),
+    .step_upper_pair_o (),
+    .step_lower_pair_o (),
+    .step_upper_o      (),
+    .step_lower_o      (),
+    .urgent_o          (),
+    .requested_o       (),
+    .accepted_o        (),
+    .denied_o          ()
   );
 
   // ==========================================================================
@@ -66,10 +71,11 @@ module bdt_formal_queue
   // ==========================================================================
 
   bdt_formal_scan_check #(
-    .NUM_ENTRIES (NumEntries),
-    .CHECK       (CHECK),
-    .SLOT        (SLOT),
-    .CASE        (CASE)
+    .NUM_ENTRIES         (NumEntries),
+    .CHECK               (CHECK),
+    .SLOT                (SLOT),
+    .CASE                (CASE),
+    .PROGRESSIVE_ENTRIES (MaxEntries'(PROGRESSIVE))
   ) u_scan_check (
     .clk_i                 (clk_i),
     .rst_ni                (rst_ni),
@@ -105,7 +111,8 @@ module bdt_formal_queue
     .shared_up_sum_i       (u_queue.u_scan.shared_up_sum),
     .shared_down_sum_i     (u_queue.u_scan.shared_down_sum),
     .certain_total_i       (u_queue.u_scan.certain_total),
-    .step_pair_i           (u_queue.u_scan.step_pair),
+    .step_upper_pair_i     (u_queue.u_scan.step_upper_pair),
+    .step_lower_pair_i     (u_queue.u_scan.step_lower_pair),
     .upper_cycle_i         (u_queue.u_scan.upper_cycle),
     .lower_margin_i        (u_queue.u_scan.lower_margin),
     .upper_window_room_i   (u_queue.u_scan.upper_window_room),

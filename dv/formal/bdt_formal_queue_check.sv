@@ -7,8 +7,10 @@
 module bdt_formal_queue_check
   import bdt_pkg::*;
 #(
-  parameter int unsigned NUM_ENTRIES = FormalEntries,
-  parameter int unsigned CHECK       = 0
+  parameter int unsigned                  NUM_ENTRIES         = FormalEntries,
+  parameter int unsigned                  CHECK               = 0,
+  // Entries of progressive modules, charged as a range
+  parameter logic        [MaxEntries-1:0] PROGRESSIVE_ENTRIES = '0
 ) (
   input  logic                                     clk_i,
   input  logic                                     rst_ni,
@@ -25,8 +27,10 @@ module bdt_formal_queue_check
   input  logic        [NUM_ENTRIES-1:0]            granted_i,
   input  logic        [NUM_ENTRIES-1:0]            bypass_i,
   input  logic        [NUM_ENTRIES-1:0]            accept_i,
-  input  sum_t        [1:0]                        step_pair_i,
-  input  sum_t                                     step_i,
+  input  sum_t        [1:0]                        step_upper_pair_i,
+  input  sum_t        [1:0]                        step_lower_pair_i,
+  input  sum_t                                     step_upper_i,
+  input  sum_t                                     step_lower_i,
   input  logic                                     queue_urgent_i,
   input  logic                                     requested_i,
   input  logic                                     accepted_i,
@@ -75,16 +79,25 @@ module bdt_formal_queue_check
   // Port contract (task budget_ports)
   // ==========================================================================
 
-  sum_t step_plain;
+  // A granted progressive entry moves only the upper step when ON and only
+  // the lower step when OFF.
+  sum_t step_upper_plain;
+  sum_t step_lower_plain;
 
   always_comb begin
     sum_t weight;
-    step_plain = '0;
+    logic on;
+    step_upper_plain = '0;
+    step_lower_plain = '0;
     for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
-      weight     = sum_t'(cfg_i.entry[e].weight);
-      step_plain = step_plain + (!granted_i[e]      ? '0
-                                : dir_q[e] == DirOn ? weight
-                                :                     -weight);
+      weight = sum_t'(cfg_i.entry[e].weight);
+      on     = dir_q[e] == DirOn;
+      if (granted_i[e] && (on || !PROGRESSIVE_ENTRIES[e])) begin
+        step_upper_plain = step_upper_plain + (on ? weight : -weight);
+      end
+      if (granted_i[e] && (!on || !PROGRESSIVE_ENTRIES[e])) begin
+        step_lower_plain = step_lower_plain + (on ? weight : -weight);
+      end
     end
   end
 
@@ -103,9 +116,11 @@ module bdt_formal_queue_check
   assign contract[2] = requested_i == (requesting != '0);
   assign contract[3] = accepted_i == (accept_i != '0);
   assign contract[4] = queue_urgent_i == ((candidate_i & urgent_i) != '0);
-  assign contract[5] = step_pair_i[0] + step_pair_i[1] == step_i;
-  assign contract[6] = step_i == step_plain;
-  assign contract[7] = step_i <= sum_t'(StepMax) && step_i >= -sum_t'(StepMax);
+  assign contract[5] = step_upper_pair_i[0] + step_upper_pair_i[1] == step_upper_i
+                    && step_lower_pair_i[0] + step_lower_pair_i[1] == step_lower_i;
+  assign contract[6] = step_upper_i == step_upper_plain && step_lower_i == step_lower_plain;
+  assign contract[7] = step_upper_i <= sum_t'(StepMax) && step_upper_i >= -sum_t'(StepMax)
+                    && step_lower_i <= sum_t'(StepMax) && step_lower_i >= -sum_t'(StepMax);
 
   if (CHECK == CheckContract) begin : gen_contract
     // The harness starts the queue from a reset and checks from the cycle
@@ -172,7 +187,8 @@ module bdt_formal_queue_check
                     && cfg_i.order[NUM_ENTRIES-1:0] == order_copy_i
                     && shared_i == shared_copy_i
                     && candidate_i == candidate_copy_i;
-  assign clear       = max_suffix_i == '0 && min_suffix_i == '0 && step_i == '0;
+  assign clear       = max_suffix_i == '0 && min_suffix_i == '0 && step_upper_i == '0
+                    && step_lower_i == '0;
 
   `BDT_ASSERT(a_urgent_bypass_idle, bypass_idle)
   `BDT_ASSERT(a_urgent_alone,

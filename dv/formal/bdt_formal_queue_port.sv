@@ -33,8 +33,11 @@ module bdt_formal_queue_port
   // Every input is free and only ports are read, so the contract holds for
   // each queue of the engine whatever its scan does inside.
   logic        [NumEntries-1:0] accept;
+  // No entry is progressive here, so the upper step is the exact step.
   sum_t        [           1:0] step_pair;
+  sum_t        [           1:0] step_lower_pair;
   sum_t                         step;
+  sum_t                         step_lower;
   logic                         urgent;
   logic                         requested;
   logic                         accepted;
@@ -42,28 +45,30 @@ module bdt_formal_queue_port
   bdt_adm_queue #(
     .NUM_ENTRIES (NumEntries)
   ) u_queue (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .cfg_i        (cfg_i),
-    .candidate_i  (candidate_i),
-    .req_i        (req_i),
-    .in_flight_i  (in_flight_i),
-    .shared_i     (shared_i),
-    .urgent_i     (urgent_i),
-    .frozen_i     (frozen_i),
-    .fallback_i   (fallback_i),
-    .hold_i       (hold_i),
-    .max_suffix_i (max_suffix_i),
-    .min_suffix_i (min_suffix_i),
-    .granted_i    (granted_i),
-    .bypass_i     (bypass_i),
-    .accept_o     (accept),
-    .step_pair_o  (step_pair),
-    .step_o       (step),
-    .urgent_o     (urgent),
-    .requested_o  (requested),
-    .accepted_o   (accepted),
-    .denied_o     ()
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cfg_i             (cfg_i),
+    .candidate_i       (candidate_i),
+    .req_i             (req_i),
+    .in_flight_i       (in_flight_i),
+    .shared_i          (shared_i),
+    .urgent_i          (urgent_i),
+    .frozen_i          (frozen_i),
+    .fallback_i        (fallback_i),
+    .hold_i            (hold_i),
+    .max_suffix_i      (max_suffix_i),
+    .min_suffix_i      (min_suffix_i),
+    .granted_i         (granted_i),
+    .bypass_i          (bypass_i),
+    .accept_o          (accept),
+    .step_upper_pair_o (step_pair),
+    .step_lower_pair_o (step_lower_pair),
+    .step_upper_o      (step),
+    .step_lower_o      (step_lower),
+    .urgent_o          (urgent),
+    .requested_o       (requested),
+    .accepted_o        (accepted),
+    .denied_o          ()
   );
 
   // ==========================================================================
@@ -103,8 +108,10 @@ module bdt_formal_queue_port
     .granted_i         (granted_i),
     .bypass_i          (bypass_i),
     .accept_i          (accept),
-    .step_pair_i       (step_pair),
-    .step_i            (step),
+    .step_upper_pair_i (step_pair),
+    .step_lower_pair_i (step_lower_pair),
+    .step_upper_i      (step),
+    .step_lower_i      (step_lower),
     .queue_urgent_i    (urgent),
     .requested_i       (requested),
     .accepted_i        (accepted),
@@ -123,7 +130,7 @@ module bdt_formal_queue_port
 
   assign bypass_q   = u_contract.bypass_q;
   assign dir_q      = u_contract.dir_q;
-  assign step_plain = u_contract.step_plain;
+  assign step_plain = u_contract.step_upper_plain;
 
   // ==========================================================================
   // Scan lemma at the ports

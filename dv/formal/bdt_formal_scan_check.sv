@@ -7,11 +7,13 @@
 module bdt_formal_scan_check
   import bdt_pkg::*;
 #(
-  parameter int unsigned NUM_ENTRIES = FormalEntries,
-  parameter int unsigned SCAN_SLOTS  = 2 * NUM_ENTRIES,
-  parameter int unsigned CHECK       = 12,
-  parameter int unsigned SLOT        = 0,
-  parameter int unsigned CASE        = 4
+  parameter int unsigned                  NUM_ENTRIES         = FormalEntries,
+  parameter int unsigned                  SCAN_SLOTS          = 2 * NUM_ENTRIES,
+  parameter int unsigned                  CHECK               = 12,
+  parameter int unsigned                  SLOT                = 0,
+  parameter int unsigned                  CASE                = 4,
+  // Entries of progressive modules, charged as a range
+  parameter logic        [MaxEntries-1:0] PROGRESSIVE_ENTRIES = '0
 ) (
   input  logic                                                clk_i,
   input  logic                                                rst_ni,
@@ -47,7 +49,8 @@ module bdt_formal_scan_check
   input  sum_t        [NUM_ENTRIES-1:0][1:0]                  shared_up_sum_i,
   input  sum_t        [NUM_ENTRIES-1:0][1:0]                  shared_down_sum_i,
   input  sum_t        [1:0]                                   certain_total_i,
-  input  sum_t        [1:0]                                   step_pair_i,
+  input  sum_t        [1:0]                                   step_upper_pair_i,
+  input  sum_t        [1:0]                                   step_lower_pair_i,
   input  sum_t                                                upper_cycle_i,
   input  sum_t                                                lower_margin_i,
   input  sum_t        [1:0]                                   upper_window_room_i,
@@ -62,6 +65,8 @@ module bdt_formal_scan_check
   localparam int unsigned ScanSlots  = SCAN_SLOTS;
 
   typedef logic [NumEntries-1:0] entry_mask_t;
+
+  localparam entry_mask_t Progressive = PROGRESSIVE_ENTRIES[NumEntries-1:0];
   typedef logic [$clog2(ScanSlots+1)-1:0] scan_index_t;
   typedef logic signed [WeightWidth:0] value_t;
   typedef sum_t [1:0] sum_pair_t;
@@ -97,7 +102,8 @@ module bdt_formal_scan_check
   sum_pair_t   [NumEntries-1:0]      shared_up_sum;
   sum_pair_t   [NumEntries-1:0]      shared_down_sum;
   sum_pair_t                         certain_total;
-  sum_pair_t                         step_pair;
+  sum_pair_t                         step_upper_pair;
+  sum_pair_t                         step_lower_pair;
   sum_t                              upper_cycle;
   sum_t                              lower_margin;
   sum_pair_t                         upper_window_room;
@@ -133,7 +139,8 @@ module bdt_formal_scan_check
   assign shared_up_sum       = shared_up_sum_i;
   assign shared_down_sum     = shared_down_sum_i;
   assign certain_total       = certain_total_i;
-  assign step_pair           = step_pair_i;
+  assign step_upper_pair     = step_upper_pair_i;
+  assign step_lower_pair     = step_lower_pair_i;
   assign upper_cycle         = upper_cycle_i;
   assign lower_margin        = lower_margin_i;
   assign upper_window_room   = upper_window_room_i;
@@ -148,9 +155,13 @@ module bdt_formal_scan_check
   // ==========================================================================
 
   // The order copy is a permutation (budget_order) and the heads are
-  // positions (budget_rotation).
+  // positions (budget_rotation). Every progressive entry is shared, which
+  // the engine's class rule sets.
   logic order_ok;
   logic heads_ok;
+  logic progressive_ok;
+
+  assign progressive_ok = (Progressive & ~shared_q) == '0;
 
   always_comb begin
     order_ok = 1'b1;
@@ -241,7 +252,8 @@ module bdt_formal_scan_check
   sum_t [NumEntries-1:0] shared_up_masked;
   sum_t [NumEntries-1:0] shared_down_masked;
   sum_t                  total_plain;
-  sum_t                  step_plain;
+  sum_t                  step_upper_plain;
+  sum_t                  step_lower_plain;
 
   always_comb begin
     for (int unsigned s = 0; s < NumEntries; s++) begin
@@ -262,13 +274,23 @@ module bdt_formal_scan_check
                               + ((slot_of[1][e] <= entry_id_t'(s)) ? shared_down_step[e] : '0);
       end
     end
-    total_plain = '0;
-    step_plain  = '0;
+    // A granted progressive entry moves the upper step when ON and the
+    // lower step when OFF; every other granted entry moves both.
+    total_plain      = '0;
+    step_upper_plain = '0;
+    step_lower_plain = '0;
     for (int unsigned e = 0; e < NumEntries; e++) begin
-      total_plain = total_plain + certain_step[e];
-      step_plain  = step_plain + (!granted_i[e]              ? '0
-                                : accept_dir_q[e] == DirOn ? weight[e]
-                                :                            -weight[e]);
+      total_plain      = total_plain + certain_step[e];
+      step_upper_plain = step_upper_plain
+                       + (!granted_i[e]              ? '0
+                        : accept_dir_q[e] == DirOn ? weight[e]
+                        : Progressive[e]           ? '0
+                        :                            -weight[e]);
+      step_lower_plain = step_lower_plain
+                       + (!granted_i[e]              ? '0
+                        : accept_dir_q[e] == DirOff ? -weight[e]
+                        : Progressive[e]            ? '0
+                        :                             weight[e]);
     end
   end
 
@@ -291,18 +313,22 @@ module bdt_formal_scan_check
 
   assign in_range = max_suffix_i >= sum_t'(0) && max_suffix_i <= sum_t'(1023)
                  && min_suffix_i <= sum_t'(0) && min_suffix_i >= -sum_t'(1023)
-                 && step_plain <= sum_t'(255) && step_plain >= -sum_t'(255);
+                 && step_upper_plain <= sum_t'(255) && step_upper_plain >= -sum_t'(255)
+                 && step_lower_plain <= sum_t'(255) && step_lower_plain >= -sum_t'(255);
 
   // ==========================================================================
   // Checks of the rules
   // ==========================================================================
 
-  // SU and SL take the exact step h and the extrema of the older history.
+  // SU takes the upper step hU and SL the lower step hL, each with the
+  // extremum of its older history.
   sum_t upper_suffix;
   sum_t lower_suffix;
 
-  assign upper_suffix = (step_plain + max_suffix_i > sum_t'(0)) ? step_plain + max_suffix_i : '0;
-  assign lower_suffix = (step_plain + min_suffix_i < sum_t'(0)) ? step_plain + min_suffix_i : '0;
+  assign upper_suffix = (step_upper_plain + max_suffix_i > sum_t'(0)) ?
+      step_upper_plain + max_suffix_i : '0;
+  assign lower_suffix = (step_lower_plain + min_suffix_i < sum_t'(0)) ?
+      step_lower_plain + min_suffix_i : '0;
 
   function automatic logic fits(input sum_t upper, input sum_t lower);
     return upper <= sum_t'(budget.up) && lower >= -sum_t'(budget.down)
@@ -486,7 +512,9 @@ module bdt_formal_scan_check
       end
     end
 
-    trees_ok = pair_sum(certain_total) == total_plain && pair_sum(step_pair) == step_plain;
+    trees_ok = pair_sum(certain_total) == total_plain
+            && pair_sum(step_upper_pair) == step_upper_plain
+            && pair_sum(step_lower_pair) == step_lower_plain;
 
     sums_ok = 1'b1;
     for (int unsigned s = 0; s < NumEntries; s++) begin
@@ -526,15 +554,17 @@ module bdt_formal_scan_check
             && lower_margin == ((sum_t'(budget.down) < sum_t'(budget.window_down))
                                 ? sum_t'(budget.down) : sum_t'(budget.window_down))
             && pair_sum(upper_window_room)
-               == sum_t'(budget.window_up) - max_suffix_i - step_plain + sum_t'(2)
+               == sum_t'(budget.window_up) - max_suffix_i - step_upper_plain + sum_t'(2)
             && pair_sum(lower_window_room)
-               == sum_t'(budget.window_down) + min_suffix_i + step_plain
+               == sum_t'(budget.window_down) + min_suffix_i + step_lower_plain
             && pair_sum(upper_cycle_shared) == upper_cycle - total_plain + sum_t'(2)
             && pair_sum(upper_window_shared)
-               == sum_t'(budget.window_up) - max_suffix_i - step_plain - total_plain + sum_t'(2)
+               == sum_t'(budget.window_up) - max_suffix_i - step_upper_plain - total_plain
+                  + sum_t'(2)
             && pair_sum(lower_cycle_shared) == lower_margin + total_plain + sum_t'(2)
             && pair_sum(lower_window_shared)
-               == sum_t'(budget.window_down) + min_suffix_i + step_plain + total_plain + sum_t'(2);
+               == sum_t'(budget.window_down) + min_suffix_i + step_lower_plain + total_plain
+                  + sum_t'(2);
 
     for (int unsigned x = 0; x < ScanSlots; x++) begin
       check_ok[x] = slot_over[x] != fits(upper_running[x], lower_running[x]);
@@ -610,6 +640,7 @@ module bdt_formal_scan_check
   // Every lemma at once, for simulation
   if (CHECK == CheckAll) begin : gen_all
     `BDT_ASSERT(a_scan_order, order_ok)
+    `BDT_ASSERT(a_scan_progressive_shared, progressive_ok)
     `BDT_ASSERT(a_scan_heads, heads_ok)
     `BDT_ASSERT(a_scan_rotated, slot_entry_ok)
     `BDT_ASSERT(a_scan_prefix, prefix_ok)
@@ -653,6 +684,7 @@ module bdt_formal_scan_check
       // the heads and the rotated order hold (budget_rotation, which proves
       // them)
       assume (order_ok);
+      assume (progressive_ok);
       if (CHECK != CheckRotation) begin
         assume (heads_ok);
         assume (slot_entry_ok);

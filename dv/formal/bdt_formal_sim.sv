@@ -294,7 +294,7 @@ module bdt_formal_sim;
       .engine_fallback_i (u_dut.u_admission.fallback_q[d]),
       .charged_i         (engine_charged[d]),
       .engine_step_i     (step_report[d]),
-      .queue_step_i      (u_dut.u_admission.step[d]),
+      .queue_step_i      (u_dut.u_admission.step_upper[d]),
       .accept_i          (u_dut.u_admission.accept[d]),
       .candidate_i       (u_dut.u_admission.candidate[d]),
       .shared_i          (u_dut.u_admission.entry_shared[d]),
@@ -750,7 +750,8 @@ bind bdt_formal_sim bdt_formal_checker u_checker (
 // ============================================================================
 
 bind bdt_adm_queue bdt_formal_queue_check #(
-  .NUM_ENTRIES (NUM_ENTRIES)
+  .NUM_ENTRIES         (NUM_ENTRIES),
+  .PROGRESSIVE_ENTRIES (PROGRESSIVE_ENTRIES)
 ) u_queue_check (
   .clk_i             (clk_i),
   .rst_ni            (rst_ni),
@@ -767,8 +768,10 @@ bind bdt_adm_queue bdt_formal_queue_check #(
   .granted_i         (granted_i),
   .bypass_i          (bypass_i),
   .accept_i          (accept_o),
-  .step_pair_i       (step_pair_o),
-  .step_i            (step_o),
+  .step_upper_pair_i (step_upper_pair_o),
+  .step_lower_pair_i (step_lower_pair_o),
+  .step_upper_i      (step_upper_o),
+  .step_lower_i      (step_lower_o),
   .queue_urgent_i    (urgent_o),
   .requested_i       (requested_o),
   .accepted_i        (accepted_o),
@@ -784,7 +787,8 @@ bind bdt_adm_queue bdt_formal_queue_check #(
 // ============================================================================
 
 bind bdt_adm_queue bdt_formal_scan_check #(
-  .NUM_ENTRIES (NUM_ENTRIES)
+  .NUM_ENTRIES         (NUM_ENTRIES),
+  .PROGRESSIVE_ENTRIES (PROGRESSIVE_ENTRIES)
 ) u_scan_check (
   .clk_i                 (clk_i),
   .rst_ni                (rst_ni),
@@ -820,7 +824,8 @@ bind bdt_adm_queue bdt_formal_scan_check #(
   .shared_up_sum_i       (u_scan.shared_up_sum),
   .shared_down_sum_i     (u_scan.shared_down_sum),
   .certain_total_i       (u_scan.certain_total),
-  .step_pair_i           (u_scan.step_pair),
+  .step_upper_pair_i     (u_scan.step_upper_pair),
+  .step_lower_pair_i     (u_scan.step_lower_pair),
   .upper_cycle_i         (u_scan.upper_cycle),
   .lower_margin_i        (u_scan.lower_margin),
   .upper_window_room_i   (u_scan.upper_window_room),

@@ -29,8 +29,10 @@ module bdt_formal_urgent
   // ==========================================================================
 
   logic [NumEntries-1:0] accept;
-  sum_t [           1:0] step_pair;
-  sum_t                  step;
+  sum_t [           1:0] step_upper_pair;
+  sum_t [           1:0] step_lower_pair;
+  sum_t                  step_upper;
+  sum_t                  step_lower;
   logic                  urgent;
   logic                  requested;
   logic                  accepted;
@@ -38,28 +40,30 @@ module bdt_formal_urgent
   bdt_adm_queue #(
     .NUM_ENTRIES (NumEntries)
   ) u_queue (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .cfg_i        (cfg_i),
-    .candidate_i  (candidate_i),
-    .req_i        (req_i),
-    .in_flight_i  (in_flight_i),
-    .shared_i     (shared_i),
-    .urgent_i     (urgent_i),
-    .frozen_i     (frozen_i),
-    .fallback_i   (fallback_i),
-    .hold_i       (hold_i),
-    .max_suffix_i (max_suffix_i),
-    .min_suffix_i (min_suffix_i),
-    .granted_i    (granted_i),
-    .bypass_i     (bypass_i),
-    .accept_o     (accept),
-    .step_pair_o  (step_pair),
-    .step_o       (step),
-    .urgent_o     (urgent),
-    .requested_o  (requested),
-    .accepted_o   (accepted),
-    .denied_o     ()
+    .clk_i             (clk_i),
+    .rst_ni            (rst_ni),
+    .cfg_i             (cfg_i),
+    .candidate_i       (candidate_i),
+    .req_i             (req_i),
+    .in_flight_i       (in_flight_i),
+    .shared_i          (shared_i),
+    .urgent_i          (urgent_i),
+    .frozen_i          (frozen_i),
+    .fallback_i        (fallback_i),
+    .hold_i            (hold_i),
+    .max_suffix_i      (max_suffix_i),
+    .min_suffix_i      (min_suffix_i),
+    .granted_i         (granted_i),
+    .bypass_i          (bypass_i),
+    .accept_o          (accept),
+    .step_upper_pair_o (step_upper_pair),
+    .step_lower_pair_o (step_lower_pair),
+    .step_upper_o      (step_upper),
+    .step_lower_o      (step_lower),
+    .urgent_o          (urgent),
+    .requested_o       (requested),
+    .accepted_o        (accepted),
+    .denied_o          ()
   );
 
   // ==========================================================================
@@ -96,7 +100,8 @@ module bdt_formal_urgent
                     && cfg_i.order[NumEntries-1:0] == u_queue.order_q
                     && shared_i == u_queue.shared_q
                     && candidate_i == u_queue.candidate_q;
-  assign clear       = max_suffix_i == '0 && min_suffix_i == '0 && step == '0;
+  assign clear       = max_suffix_i == '0 && min_suffix_i == '0 && step_upper == '0
+                    && step_lower == '0;
 
   always_comb begin
     if (rst_ni) begin

@@ -105,7 +105,10 @@ package bdt_adm_bench_pkg;
     logic [MaxModules-1:0]  seen_grant_on;
     logic [MaxModules-1:0]  seen_flight;
     logic                   seen_busy;
+    // Upper and lower steps, equal in this bench, which has no progressive
+    // module
     int                     seen_step[MaxDomains];
+    int                     seen_step_lower[MaxDomains];
     bit                     seen_charged_fallback[MaxDomains];
     int unsigned            grant_total;
     int unsigned            bypass_total;
@@ -124,6 +127,7 @@ package bdt_adm_bench_pkg;
     module_vector_t         out_flight;
     logic                   out_busy;
     step_vector_t           out_step;
+    step_vector_t           out_step_lower;
     denied_vector_t         out_denied;
     event                   sampled;
 
@@ -336,7 +340,8 @@ package bdt_adm_bench_pkg;
     local function void compare_with_model(input logic [MaxModules-1:0] dut_grant,
                                            input logic [MaxModules-1:0] dut_grant_on,
                                            input logic [MaxModules-1:0] dut_flight,
-                                           input logic dut_busy, input step_vector_t dut_step);
+                                           input logic dut_busy, input step_vector_t dut_step,
+                                           input step_vector_t dut_step_lower);
       logic [MaxModules-1:0] model_grant;
       logic [MaxModules-1:0] model_grant_on;
       logic [MaxModules-1:0] model_flight;
@@ -358,9 +363,14 @@ package bdt_adm_bench_pkg;
       end
       for (int d = 0; d < int'(num_domains); d++) begin
         logic [SumWidth-1:0] value = dut_step[d*SumWidth+:SumWidth];
+        logic [SumWidth-1:0] lower = dut_step_lower[d*SumWidth+:SumWidth];
         if (value !== SumWidth'(model_step[d])) begin
-          fail($sformatf("step_o[%0d] %0d, model expects %0d (interface specification, Section 7.6)", d,
+          fail($sformatf("step_upper_o[%0d] %0d, model expects %0d (interface specification, Section 7.6)", d,
                          $signed(value), model_step[d]));
+        end
+        if (lower !== SumWidth'(model_step[d])) begin
+          fail($sformatf("step_lower_o[%0d] %0d, model expects %0d (interface specification, Section 7.6)", d,
+                         $signed(lower), model_step[d]));
         end
       end
       if (dut_busy !== model.s2_busy()) begin
@@ -460,7 +470,8 @@ package bdt_adm_bench_pkg;
     function void evaluate(input logic [MaxModules-1:0] dut_grant,
                            input logic [MaxModules-1:0] dut_grant_on,
                            input logic [MaxModules-1:0] dut_flight, input logic dut_busy,
-                           input step_vector_t dut_step, input denied_vector_t dut_denied);
+                           input step_vector_t dut_step, input step_vector_t dut_step_lower,
+                           input denied_vector_t dut_denied);
       logic [MaxModules-1:0] wake;
       logic [MaxModules-1:0] idle;
       int                    rebuilt_step[MaxDomains];
@@ -473,13 +484,15 @@ package bdt_adm_bench_pkg;
       seen_busy     = dut_busy;
       for (int d = 0; d < MaxDomains; d++) begin
         seen_step[d] = d < int'(num_domains) ? int'($signed(dut_step[d*SumWidth+:SumWidth])) : 0;
+        seen_step_lower[d] = d < int'(num_domains) ?
+            int'($signed(dut_step_lower[d*SumWidth+:SumWidth])) : 0;
       end
       for (int d = 0; d < MaxDomains; d++) seen_charged_fallback[d] = fallback_q_last[d];
       record_trace();
       if (verbose) $write("%s", model.describe());
 
       // model
-      compare_with_model(dut_grant, dut_grant_on, dut_flight, dut_busy, dut_step);
+      compare_with_model(dut_grant, dut_grant_on, dut_flight, dut_busy, dut_step, dut_step_lower);
       for (int d = 0; d < int'(num_domains); d++) begin
         if (model.charged_fallback(d) != fallback_q_last[d]) begin
           fail($sformatf("model charges domain %0d to the %s set, the bench to the %s set", d,
@@ -505,8 +518,12 @@ package bdt_adm_bench_pkg;
       budget.check(cycle, dut_grant, dut_grant_on, cfg_active, charged, rebuilt_step);
       for (int d = 0; d < int'(num_domains); d++) begin
         if (rebuilt_step[d] != seen_step[d]) begin
-          fail($sformatf("step_o[%0d] %0d differs from the step %0d rebuilt from the grants", d,
+          fail($sformatf("step_upper_o[%0d] %0d differs from the step %0d rebuilt from the grants", d,
                          seen_step[d], rebuilt_step[d]));
+        end
+        if (rebuilt_step[d] != seen_step_lower[d]) begin
+          fail($sformatf("step_lower_o[%0d] %0d differs from the step %0d rebuilt from the grants", d,
+                         seen_step_lower[d], rebuilt_step[d]));
         end
       end
       while (budget.errors.size() > 0) fail({budget.errors.pop_front(), " (interface specification, Section 7.5)"});
@@ -561,13 +578,15 @@ package bdt_adm_bench_pkg;
 
     function void capture(input module_vector_t dut_grant, input module_vector_t dut_grant_on,
                           input module_vector_t dut_flight, input logic dut_busy,
-                          input step_vector_t dut_step, input denied_vector_t dut_denied);
-      out_grant    = dut_grant;
-      out_grant_on = dut_grant_on;
-      out_flight   = dut_flight;
-      out_busy     = dut_busy;
-      out_step     = dut_step;
-      out_denied   = dut_denied;
+                          input step_vector_t dut_step, input step_vector_t dut_step_lower,
+                          input denied_vector_t dut_denied);
+      out_grant      = dut_grant;
+      out_grant_on   = dut_grant_on;
+      out_flight     = dut_flight;
+      out_busy       = dut_busy;
+      out_step       = dut_step;
+      out_step_lower = dut_step_lower;
+      out_denied     = dut_denied;
     endfunction
 
     // Snapshot of the grant counts for await_grants

@@ -53,7 +53,8 @@ package bdt_adm_directed_pkg;
     logic        [NumModules-1:0]         grant_on;
     logic        [NumModules-1:0]         in_flight;
     logic                                 s2_busy;
-    sum_t        [NumDomains-1:0]         step;
+    sum_t        [NumDomains-1:0]         step_upper;
+    sum_t        [NumDomains-1:0]         step_lower;
     logic        [NumDomains-1:0][EntryIdWidth:0] denied;
 
     event                                 apply;
@@ -279,8 +280,12 @@ package bdt_adm_directed_pkg;
                               : -sum_t'(domain_cfg[d].entry[e].weight);
           end
         end
-        if (step[d] !== grant_step) begin
-          fail($sformatf("step_o[%0d] %0d, grants give %0d", d, step[d], grant_step));
+        // No module of this bench is progressive, so both steps are exact.
+        if (step_upper[d] !== grant_step) begin
+          fail($sformatf("step_upper_o[%0d] %0d, grants give %0d", d, step_upper[d], grant_step));
+        end
+        if (step_lower[d] !== grant_step) begin
+          fail($sformatf("step_lower_o[%0d] %0d, grants give %0d", d, step_lower[d], grant_step));
         end
         for (int i = WindowLength - 1; i > 0; i--) history[d][i] = history[d][i-1];
         history[d][0] = grant_step;

@@ -34,7 +34,8 @@ module bdt_adm_tb;
   logic        [NUM_MODULES-1:0]          grant_on;
   logic        [NUM_MODULES-1:0]          in_flight;
   logic                                   s2_busy;
-  sum_t        [NUM_DOMAINS-1:0]          step;
+  sum_t        [NUM_DOMAINS-1:0]          step_upper;
+  sum_t        [NUM_DOMAINS-1:0]          step_lower;
   logic        [NUM_DOMAINS-1:0][EntryIdWidth:0] denied;
 
   bdt_admission #(
@@ -59,7 +60,8 @@ module bdt_adm_tb;
     .grant_on_o       (grant_on),
     .in_flight_o      (in_flight),
     .s2_busy_o        (s2_busy),
-    .step_o           (step),
+    .step_upper_o     (step_upper),
+    .step_lower_o     (step_lower),
     .denied_o         (denied)
   );
 
@@ -93,7 +95,8 @@ module bdt_adm_tb;
   always @(negedge clk) begin
     if (bench != null) begin
       bench.capture(module_vector_t'(grant), module_vector_t'(grant_on), module_vector_t'(in_flight),
-                    s2_busy, step_vector_t'(step), denied_vector_t'(denied));
+                    s2_busy, step_vector_t'(step_upper), step_vector_t'(step_lower),
+                    denied_vector_t'(denied));
       ->bench.sampled;
     end
   end

@@ -119,7 +119,7 @@ package bdt_adm_test_pkg;
       bench.prepare();
       @(bench.sampled);
       bench.evaluate(bench.out_grant, bench.out_grant_on, bench.out_flight, bench.out_busy,
-                     bench.out_step, bench.out_denied);
+                     bench.out_step, bench.out_step_lower, bench.out_denied);
       check_stop();
       bench.advance();
       if (bench.total_cycles > bench.max_cycles) end_failed("watchdog");

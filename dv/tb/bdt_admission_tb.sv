@@ -25,7 +25,8 @@ module bdt_admission_tb
   logic        [NumModules-1:0]                    grant_on;
   logic        [NumModules-1:0]                    in_flight;
   logic                                            s2_busy;
-  sum_t        [NumDomains-1:0]                    step;
+  sum_t        [NumDomains-1:0]                    step_upper;
+  sum_t        [NumDomains-1:0]                    step_lower;
   logic        [NumDomains-1:0][EntryIdWidth:0]    denied;
 
   bdt_admission #(
@@ -50,7 +51,8 @@ module bdt_admission_tb
     .grant_on_o       (grant_on),
     .in_flight_o      (in_flight),
     .s2_busy_o        (s2_busy),
-    .step_o           (step),
+    .step_upper_o     (step_upper),
+    .step_lower_o     (step_lower),
     .denied_o         (denied)
   );
 
@@ -84,12 +86,13 @@ module bdt_admission_tb
   always begin
     @(test.apply);
     #1;
-    test.grant     = grant;
-    test.grant_on  = grant_on;
-    test.in_flight = in_flight;
-    test.s2_busy   = s2_busy;
-    test.step      = step;
-    test.denied    = denied;
+    test.grant      = grant;
+    test.grant_on   = grant_on;
+    test.in_flight  = in_flight;
+    test.s2_busy    = s2_busy;
+    test.step_upper = step_upper;
+    test.step_lower = step_lower;
+    test.denied     = denied;
     ->test.settled;
   end
 

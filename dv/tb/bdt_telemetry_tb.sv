@@ -21,7 +21,8 @@ module bdt_telemetry_tb
   logic                                               clk;
   logic                                               rst_n;
   logic      [NumDomains-1:0][EntryIdWidth:0]         denied;
-  sum_t      [NumDomains-1:0]                         step;
+  sum_t      [NumDomains-1:0]                         step_upper;
+  sum_t      [NumDomains-1:0]                         step_lower;
   throttle_e [NumDomains-1:0]                         throttle;
   logic                                               clear;
   logic      [NumDomains-1:0][COUNT_WIDTH-1:0]        denied_count;
@@ -36,7 +37,8 @@ module bdt_telemetry_tb
     .clk_i           (clk),
     .rst_ni          (rst_n),
     .denied_i        (denied),
-    .step_i          (step),
+    .step_upper_i    (step_upper),
+    .step_lower_i    (step_lower),
     .throttle_i      (throttle),
     .clear_i         (clear),
     .denied_count_o  (denied_count),
@@ -64,7 +66,8 @@ module bdt_telemetry_tb
   int unsigned model_up           [NumDomains];
   int unsigned model_down         [NumDomains];
   bit          last_throttled     [NumDomains];
-  int          last_step          [NumDomains];
+  int          last_upper         [NumDomains];
+  int          last_lower         [NumDomains];
 
   // Saturation events seen by the model: a sum landing exactly on all ones,
   // a sum past it, and an event while already full
@@ -80,7 +83,8 @@ module bdt_telemetry_tb
       model_up[d]       = 0;
       model_down[d]     = 0;
       last_throttled[d] = 1'b0;
-      last_step[d]      = 0;
+      last_upper[d]     = 0;
+      last_lower[d]     = 0;
     end
   endfunction
 
@@ -123,11 +127,14 @@ module bdt_telemetry_tb
       end else begin
         model_denied[d]   = saturating(model_denied[d], int'(denied[d]));
         model_throttle[d] = saturating(model_throttle[d], last_throttled[d] ? 1 : 0);
-        if (last_step[d] > 0 && last_step[d] > int'(model_up[d])) model_up[d] = last_step[d];
-        if (last_step[d] < 0 && -last_step[d] > int'(model_down[d])) model_down[d] = -last_step[d];
+        if (last_upper[d] > 0 && last_upper[d] > int'(model_up[d])) model_up[d] = last_upper[d];
+        if (last_lower[d] < 0 && -last_lower[d] > int'(model_down[d])) begin
+          model_down[d] = -last_lower[d];
+        end
       end
       last_throttled[d] = (throttle[d] != ThrottleNone);
-      last_step[d]      = int'(step[d]);
+      last_upper[d]     = int'(step_upper[d]);
+      last_lower[d]     = int'(step_lower[d]);
     end
   endfunction
 
@@ -185,9 +192,10 @@ module bdt_telemetry_tb
   endtask
 
   function automatic void quiet_inputs();
-    denied   = '0;
-    step     = '0;
-    clear    = 1'b0;
+    denied     = '0;
+    step_upper = '0;
+    step_lower = '0;
+    clear      = 1'b0;
     for (int unsigned d = 0; d < NumDomains; d++) throttle[d] = ThrottleNone;
   endfunction
 
@@ -201,6 +209,21 @@ module bdt_telemetry_tb
 
   function automatic sum_t random_step();
     return sum_t'(int'($urandom_range(2 * RampLimit, 0)) - int'(RampLimit));
+  endfunction
+
+  // Steps of one domain: none in three cycles of four, otherwise an exact
+  // step or a range with the lower step below the upper one
+  function automatic void random_steps(output sum_t upper, output sum_t lower);
+    sum_t first;
+    sum_t second;
+    upper = '0;
+    lower = '0;
+    if ($urandom_range(3, 0) == 0) begin
+      first  = random_step();
+      second = ($urandom_range(1, 0) == 0) ? first : random_step();
+      upper  = (first > second) ? first : second;
+      lower  = (first > second) ? second : first;
+    end
   endfunction
 
   // Every counter of every domain equals its expected value, read directly
@@ -234,7 +257,8 @@ module bdt_telemetry_tb
       for (int unsigned d = 0; d < NumDomains; d++) begin
         denied[d]   = (EntryIdWidth + 1)'((d % MaxEntries) + 1);
         throttle[d] = (d % 2 == 0) ? ThrottleHeavy : ThrottleLight;
-        step[d]     = (cycle % 2 == 0) ? sum_t'(RampLimit) : -sum_t'(RampLimit);
+        step_upper[d] = (cycle % 2 == 0) ? sum_t'(RampLimit) : -sum_t'(RampLimit);
+        step_lower[d] = step_upper[d];
       end
       tick();
     end
@@ -349,7 +373,7 @@ module bdt_telemetry_tb
           denied[d]   = (EntryIdWidth + 1)'($urandom_range(denied_max[d], 0));
           throttle[d] = ($urandom_range(99, 0) < throttle_share[d]) ? random_throttle()
                                                                      : ThrottleNone;
-          step[d]     = ($urandom_range(3, 0) == 0) ? random_step() : '0;
+          random_steps(step_upper[d], step_lower[d]);
         end
         clear = ($urandom_range(199, 0) == 0);
         tick();
