@@ -544,13 +544,13 @@ module bdt_adm_scan
 
   assign accept_o     = accept_d;
   assign accept_dir_o = accept_dir_d;
-  assign head_o       = head_d;
-  assign slot_entry_o = slot_entry_d;
-  assign denied_o     = denied_d;
+  assign head_o            = head_d;
+  assign slot_entry_o      = slot_entry_d;
+  assign denied_o          = denied_d;
   assign step_upper_pair_o = step_upper_pair;
   assign step_lower_pair_o = step_lower_pair;
-  assign urgent_o     = urgent;
-  assign requested_o  = |requested;
+  assign urgent_o          = urgent;
+  assign requested_o       = |requested;
 
   // ==========================================================================
   // Assertions

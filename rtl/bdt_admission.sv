@@ -298,8 +298,8 @@ module bdt_admission
       .busy_o     (s2_busy_o)
   );
 
-  assign grant_o     = grant;
-  assign in_flight_o = in_flight;
+  assign grant_o      = grant;
+  assign in_flight_o  = in_flight;
   assign step_upper_o = step_upper;
   assign step_lower_o = step_lower;
 
