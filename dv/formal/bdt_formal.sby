@@ -8,6 +8,8 @@ budget_trees        queue     kind_one
 budget_gather       queue     kind_bw
 budget_sums         queue     kind_bw
 budget_rooms        queue     kind_bw
+budget_trees_range  queue     kind_one
+budget_rooms_range  queue     kind_bw
 budget_check_0      queue     kind_bw
 budget_check_1      queue     kind_bw
 budget_check_2      queue     kind_bw
@@ -138,6 +140,8 @@ budget_trees:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_
 budget_gather:      read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=2
 budget_sums:        read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=11
 budget_rooms:       read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=3
+budget_trees_range: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=1 -G PROGRESSIVE=38
+budget_rooms_range: read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=3 -G PROGRESSIVE=38
 budget_check_0:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=4 -G SLOT=0
 budget_check_1:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=4 -G SLOT=1
 budget_check_2:     read_slang -D SYNTHESIS -D FORMAL -f bdt_formal.f --top bdt_formal_queue -G CHECK=4 -G SLOT=2
