@@ -280,8 +280,8 @@ every reset. The table lists the properties.
      - Every request first registered in cycle *a* is granted by cycle
        *a* + 48, and no request leaves the register without its grant
    * - P6
-     - The engine's ``step_o`` in cycle *t* equals the step seen at the clock
-       enables in cycle *t* + 1
+     - The engine's upper step ``step_upper_o`` in cycle *t* equals the
+       step seen at the clock enables in cycle *t* + 1
 
 A window that ends in a cycle without a step is a suffix of the last charged
 cycle inside it, or sums to zero, so P1 bounds every window of 8 cycles.
@@ -367,8 +367,9 @@ with the ``slot_entry_q`` relation above.
        sum of its slot values (signed in the certain network)
      - Order and the rotated copy
    * - ``budget_trees``
-     - The pairs of the certain total *T* and of the step *h* sum to the
-       plain sums of their operands
+     - The pairs of the certain total *T* and of the steps *hU* and *hL*
+       sum to the plain sums of their operands, which are equal to the step
+       *h* with no sequenced entry
      - Order and the rotated copy
    * - ``budget_gather``
      - Slot *s* of each group selects the entry at position head + *s*,
@@ -389,6 +390,11 @@ with the ``slot_entry_q`` relation above.
        less or plus *T*, each + 2, all exact modulo 2\ :sup:`13`
      - The trees, the ranges of the extrema (0 to 1023) and of *h* (-255
        to 255), order and the rotated copy
+   * - ``budget_trees_range``, ``budget_rooms_range``
+     - As ``budget_trees`` and ``budget_rooms`` with entries 1, 2 and 5
+       sequenced, so that the upper step *hU* and the lower step *hL* differ,
+       and the upper rooms take *hU* and the lower rooms *hL*
+     - As ``budget_trees`` and ``budget_rooms``
    * - ``budget_check_0`` to ``budget_check_11``
      - The failure bit of scan slot *x* equals the check of Section 7.5 of
        the interface specification on *U* and *L* of the slot, with *SU* and
@@ -441,7 +447,7 @@ module, prefix networks, carry-save trees, window unit and package. The
 miter drives both queues from reset with the same free inputs, assumes that
 positions 0 to *N* - 1 of the order are a permutation of 0 to *N* - 1 in
 every cycle and that the extrema lie in [0, 6 * *N* * 31] and [-6 * *N* *
-31, 0], and asserts that ``accept_o``, ``step_o``, ``urgent_o``,
+31, 0], and asserts that ``accept_o``, the step outputs, ``urgent_o``,
 ``requested_o`` and ``accepted_o`` are equal in every cycle and that the new
 ``denied_o`` equals the earlier one of the cycle before (0 in the first
 cycle). Both queues reset to the same reversed order with fixed candidate
@@ -588,7 +594,7 @@ the same or a larger set of input sequences. The table lists the tasks and what 
      - Nothing
    * - ``budget_ports`` to ``budget_engine_3``
      - Queue ports, engine with queue outputs cut
-     - P1 on ``step_o``, domain by domain (Section 4.2)
+     - P1 on the engine's steps, domain by domain (Section 4.2)
      - The scan lemma on the next accept vector (``budget_scan_*``) and its
        side conditions (``budget_order``, ``budget_rotation``)
    * - ``budget``
@@ -597,7 +603,7 @@ the same or a larger set of input sequences. The table lists the tasks and what 
        history is the engine's history one cycle later and that a domain is
        charged at the clock enables exactly when it was charged at S2 one
        cycle before
-     - P2 (``edges_avail``), P6 (``step``) and P1 on ``step_o``
+     - P2 (``edges_avail``), P6 (``step``) and P1 on the engine's steps
        (``budget_engine_0`` to ``budget_engine_3``)
 
 P5 is asserted in safety form: the request shadow counts the cycles since
@@ -831,13 +837,23 @@ the count while a commit is being checked.
 4.2 Budget of the engine step
 -----------------------------
 
-P1 on ``step_o`` is proved on the engine harness with the outputs of the
-four queues cut into free signals. The script cuts ``accept_o``,
-``step_pair_o``, ``step_o``, ``urgent_o``, ``requested_o``, ``accepted_o``
-and ``denied_o`` of every queue before ``prep`` runs, so no scan logic is
+The harnesses build the admission engine without sequenced modules
+(parameter ``PROGRESSIVE_MODULES`` at 0), so module 7 is classed by its
+number of enabled domains and every grant is charged exactly, and the upper
+and lower steps of every domain are equal. The range charge of a sequenced
+module (Sections 7.3, 7.6 and 10.8 of the interface specification) is
+proved on one queue only, by the tree and room lemmas with entries 1, 2 and
+5 sequenced (``budget_trees_range``, ``budget_rooms_range``), and is
+otherwise checked in simulation (Section 9).
+
+P1 on the engine's steps is proved on the engine harness with the outputs
+of the four queues cut into free signals. The script cuts ``accept_o``,
+both step pairs (``step_upper_pair_o``, ``step_lower_pair_o``), both steps
+(``step_upper_o``, ``step_lower_o``), ``urgent_o``, ``requested_o``,
+``accepted_o`` and ``denied_o`` of every queue before ``prep`` runs, so no scan logic is
 left in the model and no name inside the scan module is read. The cut must
 come before ``prep``: after it, the optimizer had already merged the pair
-sum of the queue with ``step_o``, and the cut left the two unrelated while
+sum of the queue with its step, and the cut left the two unrelated while
 the contract below read as a tautology.
 
 The engine needs of a queue only the contract below, which the harness
@@ -857,13 +873,13 @@ queue inputs of the cycle before.
      - ``budget_ports``
    * - Flags
      - ``requested_o`` is set exactly when a candidate has a request,
-       ``accepted_o`` exactly when ``accept_o`` is not empty, and the pair
-       of ``step_pair_o`` sums to ``step_o``
+       ``accepted_o`` exactly when ``accept_o`` is not empty, and each step
+       pair sums to its step
      - ``budget_ports``
    * - Step
-     - ``step_o`` is the signed sum of the weights of ``granted_i``, each in
-       the direction the entry was accepted (ON for a bypass, else the
-       request), and lies within 6 x 31
+     - ``step_upper_o`` and ``step_lower_o`` both equal the signed sum of
+       the weights of ``granted_i``, each in the direction the entry was
+       accepted (ON for a bypass, else the request), and lie within 6 x 31
      - ``budget_ports``
    * - Scan lemma
      - Unless the cycle before bypassed or its extrema and step were out
@@ -972,7 +988,7 @@ it assumes. Every assumption is proved by the task named with it.
      - The window group, and the accepts, step and step range items
        (``budget_ports``)
    * - ``budget_engine_0`` to ``_3``
-     - P1 on ``step_o`` (``step_ok`` and ``window_ok`` of
+     - P1 on the engine's steps (``step_ok`` and ``window_ok`` of
        ``bdt_formal_window``), every ghost sum within the looser of the two
        window budgets, and the extrema within 1023
      - The whole contract (``budget_ports``, ``budget_ports_scan``), the
@@ -1118,12 +1134,12 @@ bitwuzla``. The bugs are not part of the design or of any build.
      - ``budget_fit_0``
      - FAIL at step 2
 
-With these tasks P1 on ``step_o`` is proved unbounded at 4 domains and 6
+With these tasks P1 on the engine's steps is proved unbounded at 4 domains and 6
 entries, for each of the four domains. Every group of the table and every
 item of the queue port contract is proved by a named task, so the
 translation of the scan lemma to the ports is no longer argued from the
 queue source. ``budget`` proves P1 at the clock enables from P1 on
-``step_o``, P2 (``edges_avail``, with ``requests_grant`` and
+the engine's steps, P2 (``edges_avail``, with ``requests_grant`` and
 ``count_range``) and P6 (``step``). Those five tasks and the 37 scan lemma
 tasks were run on the same tree after the runs above, three at a time, and
 all passed in a run of 796 seconds. P1 is therefore proved unbounded on
@@ -1193,8 +1209,9 @@ Section 4.2 (``budget_ports``, ``budget_ports_scan``, ``budget_order``, and
 the window, fit, grant and engine tasks of each domain), ``budget``,
 ``requests_grant``, ``available``, ``edges_avail``, ``edges_free``,
 ``edges_cover``, ``count_range``, ``step``, ``latency_case``,
-``latency_urgent``, ``b2_first``, ``b2_last`` and ``b2_protocol``, 81 tasks
-in all. ``requests_open`` and ``requests_kept``, which take about 10
+``latency_urgent``, ``b2_first``, ``b2_last``, ``b2_protocol`` and the two
+range lemmas ``budget_trees_range`` and ``budget_rooms_range``, 83 tasks in
+all. ``requests_open`` and ``requests_kept``, which take about 10
 minutes each alone, the four cover tasks, ``b2_aging``, ``b2_free`` (about
 27 minutes) and the failing ``latency_pair`` run only in the full run, and
 the undecided tasks are reported from the list.
@@ -2462,7 +2479,7 @@ marked.
      - Fit group
      - ``a_fit_bound``
    * - ``budget_engine_0`` to ``_3``
-     - P1 on ``step_o`` and the ranges of the budget group
+     - P1 on the engine's steps and the ranges of the budget group
      - ``a_engine_step``, ``a_engine_window``, ``a_engine_past_loose``,
        ``a_engine_suffix_range``
    * - ``b2_first``, ``b2_last``, ``b2_aging``
@@ -2703,13 +2720,20 @@ kept.
 The following is not proved, or is proved only in part.
 
 * P1 is proved at the formal size only: 11 modules, 4 domains of at most
-  6 entries, ``FormalFloorplan`` and one progressive row. The proof of P1
-  on ``step_o`` is a set of tasks joined by assumptions, each proved by the
+  6 entries, ``FormalFloorplan`` and one progressive row, with every grant
+  charged exactly. The range charge of sequenced modules is proved only in
+  the tree and room lemmas of one queue (``budget_trees_range``,
+  ``budget_rooms_range``). The slot checks, the urgent check, the scan
+  lemma and the engine step with a sequenced entry are not proved, and are
+  checked in simulation by ``ScanMatchesRules``, ``StepMatchesGrant``, the
+  window assertions, the port checker and the real-current checker of the
+  top-level testbench. The proof of P1
+  on the engine's steps is a set of tasks joined by assumptions, each proved by the
   task named in Section 4.2. That the assumptions form no cycle was checked
   by reading the tables of Sections 4 and 4.2, not by a tool.
   ``budget_ports_scan`` names signals inside ``bdt_adm_queue`` and its scan
   module. P1 at the clock enables (``budget``) rests on P1 on
-  ``step_o``, P2 (``edges_avail``) and P6 (``step``), with free fallback and
+  the engine's steps, P2 (``edges_avail``) and P6 (``step``), with free fallback and
   the progressive row.
 * The position-order scan is not proved equivalent to the scan it
   replaced (Section 4): the check of the final queue at *N* = 6 timed out
