@@ -327,6 +327,14 @@ Each line is a known issue of the design as it stands, with its reason.
   cover the effective pair. The tests of review cases R2 and R6 check the
   charges through the telemetry ramps and the commit results, and do not
   read the effective-pair registers.
+- The formal harnesses also build the admission engine without sequenced
+  modules, so the proofs charge every grant exactly. The range charge of a
+  sequenced module is proved only in the tree and room lemmas of one queue
+  (`budget_trees_range`, `budget_rooms_range`); the slot checks, the scan
+  lemma and the engine step with a sequenced entry rest on simulation
+  (assertions `ScanMatchesRules` and `StepMatchesGrant`, the port checker
+  and the real-current checker, and top / prog_charge_cycle and top /
+  prog_charge_window for review cases C1 and C2).
 - Review case B2 with every queue order, level and threshold free is
   proved on the admission engine driven by the request protocol of the
   case. That the engine sees the same inputs there as in the full harness
