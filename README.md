@@ -130,9 +130,9 @@ given as bench / test.
 | Figure | Result | Requirement | Measured by |
 |---|---|---|---|
 | Clock at the ASAP7 slow corner, before placement, full size | worst setup slack -842.3 ps at 1876 ps, total negative slack -1,420,644 ps, in the S1 scan (path groups below) | 533 MHz | `make synth` on 14bafcf |
-| Clock at the ASAP7 slow corner, before placement, layout size | worst setup slack -700.4 ps at 1876 ps, in the S1 scan (path groups below) | 533 MHz | `make synth LAYOUT=1` on 14bafcf |
+| Clock at the ASAP7 slow corner, before placement, layout size | worst setup slack -728.9 ps at 1876 ps, in the S1 scan (path groups below) | 533 MHz | `make synth LAYOUT=1` on 70b528f |
 | Cells and area after synthesis, full size | 566,102 cells and 67,115 um2, of which 8,051 um2 sequential, 377,587 cells in the 16 admission queues, in 85.4 minutes at two cores on a loaded machine | | `make synth` on 14bafcf |
-| Cells of one admission queue of 12 entries | 23,776 in the layout size, 23,056 synthesized alone | about 12,000 (design review, Q4) | `make synth LAYOUT=1`, `make synth UNIT=bdt_adm_queue`, both on 14bafcf |
+| Cells of one admission queue of 12 entries | 24,312 in the layout size, 23,056 synthesized alone | about 12,000 (design review, Q4) | `make synth LAYOUT=1` on 70b528f, `make synth UNIT=bdt_adm_queue` on 14bafcf |
 | Tests of `dv/regression.list` | 191 passed and 1 failed of 192 with coverage on, the failure being formal_sim / starved_pair, the listed counterexample of the 48-cycle latency (known issues) | every test passes | `make test` |
 | Hinted wake in an idle domain to `clk_en_o` | 2 cycles worst over 219 cases, alone, beside busy neighbours and in parallel | at most 2 cycles | `make test` (top / hint_wake_latency) |
 | Wait of an urgent module shared by two domains that each fit it once but not twice | 25 cycles worst, at the bound of the interface, Section 7.12 | within that bound | `make test` (top_cfg / v1_alternate_acceptance) |
@@ -144,7 +144,7 @@ given as bench / test.
 | Grant latency at 4 domains and 6 entries | not met for every request: a request behind another starved request is still open after 48 cycles at aging threshold 39, and no threshold is known at which every request meets 48 cycles; the class of the interface, Section 7.12, is restated per request (*T* + 9 x *Q* <= 39) and its proof is open (known issues) | at most 48 cycles, proved to depth 60 | `make formal` (latency_pair, latency_bound, latency_zero) |
 | Last wake of all 64 modules from deep idle | 36 cycles from demand to `clk_en_o` | within the bound of the interface, Section 7.12 | `make test` (top / wake_all_64) |
 | Progressive walk, first grant to `available_o` | 20 cycles for an L2 bank, 14 for the vector register file | as the interface, Section 10.5 | `make test` (top / prog_walk) |
-| Gate-level netlist of the layout size from unknown register values | 1 passed, 0 failed, 17,954 checks: every bit of every control output known in every cycle from reset, register reset values and read-back, a commit with its interrupt, wakes on demand and hint, all 19 modules woken under the budgets, telemetry peaks equal to the steps seen at the ports, and the release 1.0 `ID` word; netlist of 8b25bfe, compiled in 21 s and run in 45 s in Icarus | every control output known after reset | `make gate` |
+| Gate-level netlist of the layout size from unknown register values | 1 passed, 0 failed, 17,954 checks: every bit of every control output known in every cycle from reset, register reset values and read-back, a commit with its interrupt, wakes on demand and hint, all 19 modules woken under the budgets, telemetry peaks equal to the steps seen at the ports, and the release 1.0 `ID` word; netlist of 70b528f, compiled in 16 s and run in 44 s in Icarus | every control output known after reset | `make gate` |
 | Budgets per cycle and per window in every domain | never exceeded in any test (independent checkers), and every scan equal to a plain scan of the rules in every cycle of every test (assertion `ScanMatchesRules`) | never | `make test` |
 | Configuration change while transitions are pending | every pending request granted once under the new set, budgets held across the swap, both builds | as review O5 | `make test` (top / cfg_o5_commit_pending, top_reduced / cfg_o5_commit_pending) |
 | Line and branch coverage of the RTL | 99.9% of lines and 99.4% of branches over the 191 tests that passed, every cover point hit, with the exclusions of `dv/coverage_exclusions.list` | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
@@ -152,24 +152,25 @@ given as bench / test.
 | Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, in 526 s at eight jobs in one `.ci/run` on a clean clone (a table of deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | `make mutants` |
 
 The worst setup path of each pipeline group at the slow corner is given
-below for 14bafcf, before placement, with an ideal clock, no wire
-parasitics and input and output delays of 20% of the period. The report cuts the path from
+below, at full size for 14bafcf and at the layout size for 70b528f, before
+placement, with an ideal clock, no wire parasitics and input and output
+delays of 20% of the period. The report cuts the path from
 `rst_ni`, because the reset net is not buffered before placement.
 
 | Path group | Full size (`make synth`) | Layout size (`make synth LAYOUT=1`) |
 |---|---:|---:|
-| S1 scan to the accept and denied registers | -812.4 ps | -698.1 ps |
-| S2 step from accept to accept registers | -643.3 ps | -549.0 ps |
-| S2 grant, heads, rotated order copies and requests | -842.3 ps | -700.4 ps |
-| Window history | +115.5 ps | +90.7 ps |
-| Aging and urgency | +896.8 ps | +956.5 ps |
-| Hint bypass from `hint_i` | +884.2 ps | +876.7 ps |
-| Activity monitors | -411.6 ps | +878.3 ps |
-| Register unit | +273.7 ps | +801.0 ps |
-| Validator | +764.1 ps | +765.8 ps |
-| Telemetry | +510.3 ps | +484.5 ps |
-| APB read data to `prdata_o` | -68.3 ps | +588.3 ps |
-| Other registers | +94.9 ps | +117.4 ps |
+| S1 scan to the accept and denied registers | -812.4 ps | -672.3 ps |
+| S2 step from accept to accept registers | -643.3 ps | -530.1 ps |
+| S2 grant, heads, rotated order copies and requests | -842.3 ps | -728.9 ps |
+| Window history | +115.5 ps | +175.2 ps |
+| Aging and urgency | +896.8 ps | +951.0 ps |
+| Hint bypass from `hint_i` | +884.2 ps | +878.3 ps |
+| Activity monitors | -411.6 ps | +1,139.8 ps |
+| Register unit | +273.7 ps | +816.5 ps |
+| Validator | +764.1 ps | +813.0 ps |
+| Telemetry | +510.3 ps | +482.3 ps |
+| APB read data to `prdata_o` | -68.3 ps | +554.7 ps |
+| Other registers | +94.9 ps | +166.5 ps |
 
 The S1 scan, the S2 step into it and the head update miss the clock. The
 worst path leaves an effective-pair or domain configuration register,
@@ -218,10 +219,7 @@ and its make target. The regression, coverage, formal and mutant figures
 are those of one `.ci/run` on a clean clone with an empty HOME, which took
 1,436 s (24 minutes) in all on the 8-core machine: setup 2 s, lint and
 elaboration 98 s, regression 810 s, then mutants 526 s with coverage beside
-them, while the formal CI set ran in the background for 1,194 s. The RTL of
-8b25bfe differs from that of 42249b1 only in the full adder and the 4:2
-compressor of the queue, which moved into the package in between, and eqy
-proved the queue of twelve entries unchanged across that move.
+them, while the formal CI set ran in the background for 1,194 s.
 
 | Check | Result | Commit | Target |
 |---|---|---|---|
@@ -231,10 +229,10 @@ proved the queue of twelve entries unchanged across that move.
 | Coverage | lines 99.9%, branches 99.4%, every cover point hit | 42249b1 | `make coverage` |
 | Formal CI set | 81 of 81 tasks passed in 1,179 s at six jobs beside the other stages; the undecided and failing tasks of the full run are listed in `dv/formal/known_failures.list` | 42249b1 | `make formal-ci` |
 | Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, 526 s at eight jobs | 42249b1 | `make mutants` |
-| Synthesis, layout size | 152,509 cells, 18,129 um2, worst setup slack -700.4 ps before placement (S1 scan and heads, as in the path table), 33.6 minutes at two cores | 8b25bfe | `make synth LAYOUT=1` |
+| Synthesis, layout size | 154,027 cells, 18,323 um2, worst setup slack -728.9 ps before placement (S1 scan and heads, as in the path table), 16.8 minutes at two cores | 70b528f | `make synth LAYOUT=1` |
 | Synthesis, full size | the figures of the measured results, without the stuck tick and read copies of the settings | 14bafcf | `make synth` |
 | Layout | not finished (known issues) | none | `make pnr` |
-| Gate-level check | 1 passed, 0 failed, 17,954 checks, every control output known from reset | 8b25bfe | `make gate` |
+| Gate-level check | 1 passed, 0 failed, 17,954 checks, every control output known from reset | 70b528f | `make gate` |
 
 ## Known issues
 
@@ -247,8 +245,9 @@ Each line is a known issue of the design as it stands, with its reason.
   (`make synth UNIT=bdt_adm_queue`, speed script). The second, which is the
   design, holds the order copy rotated to the heads in registers, keeps the
   prefix sums and rooms in carry-save form into every check and finds the
-  first failure with a log-depth OR. It misses by 700.4 ps at the layout
-  size, in the head, accept and S2 step paths (path groups above). The
+  first failure with a log-depth OR. It misses by 728.9 ps at the layout
+  size, in the head, accept and S2 step paths (path groups above), and by
+  700.4 ps before the lower step tree of the range charge was added. The
   per-entry carry-save trees it replaced missed by less at that size
   (S1 -169 ps, heads -334 ps, S2 step -23 ps with the area script) but
   took 36,364 cells per queue. The time goes to the gather, the prefix
@@ -263,7 +262,7 @@ Each line is a known issue of the design as it stands, with its reason.
   -629.8 ps). None gained 100 ps, so none was kept. The design has to
   split S1 or take the S2 step out of the same cycle's rooms to meet the
   clock, which changes the timing of the interface.
-- One admission queue of 12 entries is 23,776 cells, about twice the
+- One admission queue of 12 entries is 24,312 cells, about twice the
   budget of 12,000 cells of the design review (Q4). Most of it is the four
   checks per scan slot, each a 4:2 compression and a 13-bit sign.
 - No layout has finished, and `make pnr` lays the layout size out unit by
@@ -283,10 +282,9 @@ Each line is a known issue of the design as it stands, with its reason.
   cut the fanout of the two nets that missed before placement at full size
   (activity monitors -411.6 ps, APB read -68.3 ps). Their effect has not
   been measured at full size, so the full-size figures in the path table
-  are those of the design without them. At the layout size, 8b25bfe
-  gives the same worst slack as 14bafcf (-700.4 ps, `make synth
-  LAYOUT=1`), with the activity monitors at +1,140.2 ps and the APB read
-  at +562.8 ps.
+  are those of the design without them. At the layout size, 70b528f has
+  the activity monitors at +1,139.8 ps and the APB read at +554.7 ps
+  (`make synth LAYOUT=1`).
 - The requirement that every request is granted within 48 cycles is not
   met for every request at 4 domains and 6 entries. Two shared requests
   kept out by certain modules until the first is urgent leave the second
