@@ -1216,14 +1216,13 @@ minutes each alone, the four cover tasks, ``b2_aging``, ``b2_free`` (about
 27 minutes) and the failing ``latency_pair`` run only in the full run, and
 the undecided tasks are reported from the list.
 
-The CI set of 81 tasks was run whole in ``.ci/run`` on a clean clone of the
-released tree, at six jobs beside the lint, regression and mutant stages on
-the 8-core machine. All 81 passed, and the run took 1,179 seconds against
-its budget of 3,000, with 7,070 seconds of summed task time. The longest
-tasks were ``budget_scan_shared`` (483 seconds), ``b2_last`` (316),
-``b2_first`` (305), ``budget_scan_certain`` (269) and
-``budget_ports_scan`` (252). These times were taken with the cores shared,
-so each task ran slower than it does alone.
+The CI set of 83 tasks was run whole in ``.ci/run`` on a clean clone of
+79027ce, at six jobs beside the lint, regression and mutant stages on the
+8-core machine. All 83 passed, and the run took 892 seconds against its
+budget of 3,000, with 5,306 seconds of summed task time. The longest tasks
+were ``b2_last`` (356 seconds), ``budget_scan_shared`` (339), ``b2_first``
+(323), ``latency_case`` (212) and ``step`` (198). These times were taken
+with the cores shared, so each task ran slower than it does alone.
 
 Two earlier forms of the slot checks failed. In the first, with nothing cut
 in the slot checks, the shared slot checks took up to 220 seconds each, and

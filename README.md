@@ -133,7 +133,7 @@ given as bench / test.
 | Clock at the ASAP7 slow corner, before placement, layout size | worst setup slack -728.9 ps at 1876 ps, in the S1 scan (path groups below) | 533 MHz | `make synth LAYOUT=1` on 70b528f |
 | Cells and area after synthesis, full size | 566,102 cells and 67,115 um2, of which 8,051 um2 sequential, 377,587 cells in the 16 admission queues, in 85.4 minutes at two cores on a loaded machine | | `make synth` on 14bafcf |
 | Cells of one admission queue of 12 entries | 24,312 in the layout size, 23,056 synthesized alone | about 12,000 (design review, Q4) | `make synth LAYOUT=1` on 70b528f, `make synth UNIT=bdt_adm_queue` on 14bafcf |
-| Tests of `dv/regression.list` | 191 passed and 1 failed of 192 with coverage on, the failure being formal_sim / starved_pair, the listed counterexample of the 48-cycle latency (known issues) | every test passes | `make test` |
+| Tests of `dv/regression.list` | 196 passed and 1 failed of 197 with coverage on, the failure being formal_sim / starved_pair, the listed counterexample of the 48-cycle latency (known issues) | every test passes | `make test` |
 | Hinted wake in an idle domain to `clk_en_o` | 2 cycles worst over 219 cases, alone, beside busy neighbours and in parallel | at most 2 cycles | `make test` (top / hint_wake_latency) |
 | Wait of an urgent module shared by two domains that each fit it once but not twice | 25 cycles worst, at the bound of the interface, Section 7.12 | within that bound | `make test` (top_cfg / v1_alternate_acceptance) |
 | Filtered sensor crossing to `throttle_o` | 2 cycles, light and heavy, persistence 1 to 7 | at most 3 cycles | `make test` (droop / latency, top / droop_throttle_latency) |
@@ -147,9 +147,9 @@ given as bench / test.
 | Gate-level netlist of the layout size from unknown register values | 1 passed, 0 failed, 17,954 checks: every bit of every control output known in every cycle from reset, register reset values and read-back, a commit with its interrupt, wakes on demand and hint, all 19 modules woken under the budgets, telemetry peaks equal to the steps seen at the ports, and the release 1.0 `ID` word; netlist of 70b528f, compiled in 16 s and run in 44 s in Icarus | every control output known after reset | `make gate` |
 | Budgets per cycle and per window in every domain | never exceeded in any test (independent checkers), and every scan equal to a plain scan of the rules in every cycle of every test (assertion `ScanMatchesRules`) | never | `make test` |
 | Configuration change while transitions are pending | every pending request granted once under the new set, budgets held across the swap, both builds | as review O5 | `make test` (top / cfg_o5_commit_pending, top_reduced / cfg_o5_commit_pending) |
-| Line and branch coverage of the RTL | 99.9% of lines and 99.4% of branches over the 191 tests that passed, every cover point hit, with the exclusions of `dv/coverage_exclusions.list` | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
-| Formal CI set | 81 of 81 tasks passed, among them every task of the budget proof, in 1,179 s at six jobs beside the other stages of one `.ci/run` on a clean clone; the other tasks run in `make formal` only, with the undecided and failing ones listed in `dv/formal/known_failures.list` | every task passes or is listed | `make formal-ci` |
-| Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, in 526 s at eight jobs in one `.ci/run` on a clean clone (a table of deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| Line and branch coverage of the RTL | 99.9% of lines and 99.4% of branches over the 196 tests that passed, every cover point hit, with the exclusions of `dv/coverage_exclusions.list` | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
+| Formal CI set | 83 of 83 tasks passed, among them every task of the budget proof, in 892 s at six jobs beside the other stages of one `.ci/run` on a clean clone; the other tasks run in `make formal` only, with the undecided and failing ones listed in `dv/formal/known_failures.list` | every task passes or is listed | `make formal-ci` |
+| Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, in 376 s at eight jobs in one `.ci/run` on a clean clone (a table of deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | `make mutants` |
 
 The worst setup path of each pipeline group at the slow corner is given
 below, at full size for 14bafcf and at the layout size for 70b528f, before
@@ -217,18 +217,18 @@ issues below).
 The table lists the last run of each check, with the commit it was run on
 and its make target. The regression, coverage, formal and mutant figures
 are those of one `.ci/run` on a clean clone with an empty HOME, which took
-1,436 s (24 minutes) in all on the 8-core machine: setup 2 s, lint and
-elaboration 98 s, regression 810 s, then mutants 526 s with coverage beside
-them, while the formal CI set ran in the background for 1,194 s.
+1,077 s (18 minutes) in all on the 8-core machine: setup 2 s, lint and
+elaboration 76 s, regression 622 s, then mutants 377 s with coverage beside
+them, while the formal CI set ran in the background for 906 s.
 
 | Check | Result | Commit | Target |
 |---|---|---|---|
-| Lint, both builds | passed | 42249b1 | `make lint` |
-| Elaboration, both builds | passed | 42249b1 | `make elab` |
-| Regression with coverage | 191 passed, 1 failed (formal_sim / starved_pair, the listed latency counterexample), 810 s | 42249b1 | `make test COVERAGE=1` |
-| Coverage | lines 99.9%, branches 99.4%, every cover point hit | 42249b1 | `make coverage` |
-| Formal CI set | 81 of 81 tasks passed in 1,179 s at six jobs beside the other stages; the undecided and failing tasks of the full run are listed in `dv/formal/known_failures.list` | 42249b1 | `make formal-ci` |
-| Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, 526 s at eight jobs | 42249b1 | `make mutants` |
+| Lint, both builds | passed | 79027ce | `make lint` |
+| Elaboration, both builds | passed | 79027ce | `make elab` |
+| Regression with coverage | 196 passed, 1 failed (formal_sim / starved_pair, the listed latency counterexample), 622 s | 79027ce | `make test COVERAGE=1` |
+| Coverage | lines 99.9%, branches 99.4%, every cover point hit | 79027ce | `make coverage` |
+| Formal CI set | 83 of 83 tasks passed in 892 s at six jobs beside the other stages; the undecided and failing tasks of the full run are listed in `dv/formal/known_failures.list` | 79027ce | `make formal-ci` |
+| Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, 376 s at eight jobs | 79027ce | `make mutants` |
 | Synthesis, layout size | 154,027 cells, 18,323 um2, worst setup slack -728.9 ps before placement (S1 scan and heads, as in the path table), 16.8 minutes at two cores | 70b528f | `make synth LAYOUT=1` |
 | Synthesis, full size | the figures of the measured results, without the stuck tick and read copies of the settings | 14bafcf | `make synth` |
 | Layout | not finished (known issues) | none | `make pnr` |
