@@ -7,12 +7,12 @@
 module bdt_adm_bypass
   import bdt_pkg::*;
 #(
-    parameter int unsigned          NUM_MODULES         = MaxModules,
-    parameter int unsigned          NUM_DOMAINS         = MaxDomains,
-    parameter int unsigned          NUM_ENTRIES         = MaxEntries,
-    parameter floorplan_t           FLOORPLAN           = DefaultFloorplan,
-    // Modules whose steps are charged as a range
-    parameter logic [MaxModules-1:0] PROGRESSIVE_MODULES = '0
+    parameter int unsigned                            NUM_MODULES         = MaxModules,
+    parameter int unsigned                            NUM_DOMAINS         = MaxDomains,
+    parameter int unsigned                            NUM_ENTRIES         = MaxEntries,
+    parameter floorplan_t                             FLOORPLAN           = DefaultFloorplan,
+    // Entries of modules whose steps are charged as a range
+    parameter logic [MaxDomains-1:0][MaxEntries-1:0]  PROGRESSIVE_ENTRIES = '0
 ) (
     input  logic                                           clk_i,
     input  logic                                           rst_ni,
@@ -82,21 +82,17 @@ module bdt_adm_bypass
         && (window_floor + step_lower_pair_i[d][0] + step_lower_pair_i[d][1] >= sum_t'(0));
   endfunction
 
-  logic [NUM_DOMAINS-1:0][NUM_ENTRIES-1:0] progressive;
-
   always_comb begin
     active_candidate = '0;
-    progressive      = '0;
     for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
       for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
         if (FLOORPLAN[d][e].valid && int'(FLOORPLAN[d][e].module_id) < NUM_MODULES) begin
           active_candidate[d][e] = active_cfg_i[d].entry[e].enable;
-          progressive[d][e]      = PROGRESSIVE_MODULES[int'(FLOORPLAN[d][e].module_id)];
         end
         fit_in_force_d[d][e] = entry_fits(candidate_i[d][e], domain_cfg_i[d].entry[e].weight,
-                                          progressive[d][e], d);
+                                          PROGRESSIVE_ENTRIES[d][e], d);
         fit_active_d[d][e] = entry_fits(active_candidate[d][e], active_cfg_i[d].entry[e].weight,
-                                        progressive[d][e], d);
+                                        PROGRESSIVE_ENTRIES[d][e], d);
       end
     end
   end

@@ -130,13 +130,25 @@ module bdt_admission
     return result;
   endfunction
 
-  function automatic entry_map_t reset_shared(input entry_map_t candidates);
-    logic       [MaxModules-1:0] seen;
-    logic       [MaxModules-1:0] twice;
-    entry_map_t                  result;
-    seen   = '0;
-    twice  = '0;
+  // Entries that hold the given modules
+  function automatic entry_map_t module_entries(input logic [MaxModules-1:0] modules);
+    entry_map_t result;
     result = '0;
+    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
+      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
+        if (FLOORPLAN[d][e].valid && int'(FLOORPLAN[d][e].module_id) < NUM_MODULES) begin
+          result[d][e] = modules[FLOORPLAN[d][e].module_id];
+        end
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic entry_map_t reset_shared(input entry_map_t candidates);
+    logic [MaxModules-1:0] seen;
+    logic [MaxModules-1:0] twice;
+    seen  = '0;
+    twice = '0;
     for (int unsigned d = 0; d < MaxDomains; d++) begin
       for (int unsigned e = 0; e < MaxEntries; e++) begin
         if (candidates[d][e]) begin
@@ -145,34 +157,12 @@ module bdt_admission
         end
       end
     end
-    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
-      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
-        if (FLOORPLAN[d][e].valid && int'(FLOORPLAN[d][e].module_id) < NUM_MODULES) begin
-          result[d][e] = twice[FLOORPLAN[d][e].module_id]
-                      || PROGRESSIVE_MODULES[FLOORPLAN[d][e].module_id];
-        end
-      end
-    end
-    return result;
-  endfunction
-
-  // Entries of the modules charged as a range
-  function automatic entry_map_t progressive_entries();
-    entry_map_t result;
-    result = '0;
-    for (int unsigned d = 0; d < NUM_DOMAINS; d++) begin
-      for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
-        if (FLOORPLAN[d][e].valid && int'(FLOORPLAN[d][e].module_id) < NUM_MODULES) begin
-          result[d][e] = PROGRESSIVE_MODULES[FLOORPLAN[d][e].module_id];
-        end
-      end
-    end
-    return result;
+    return module_entries(twice | PROGRESSIVE_MODULES);
   endfunction
 
   localparam entry_map_t ResetCandidate   = reset_candidates();
   localparam entry_map_t ResetShared      = reset_shared(ResetCandidate);
-  localparam entry_map_t ProgressiveEntry = progressive_entries();
+  localparam entry_map_t ProgressiveEntry = module_entries(PROGRESSIVE_MODULES);
 
   // ==========================================================================
   // Per-entry views of module state
@@ -333,7 +323,7 @@ module bdt_admission
       .NUM_DOMAINS        (NUM_DOMAINS),
       .NUM_ENTRIES        (NUM_ENTRIES),
       .FLOORPLAN          (FLOORPLAN),
-      .PROGRESSIVE_MODULES(PROGRESSIVE_MODULES)
+      .PROGRESSIVE_ENTRIES(ProgressiveEntry)
   ) u_bypass (
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
