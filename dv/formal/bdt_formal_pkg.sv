@@ -1,9 +1,24 @@
 // ============================================================================
-// bdt_formal_pkg.sv : progressive row and B2 floorplan of the harnesses
+// bdt_formal_pkg.sv : progressive row, B2 floorplan and step rule
 // ============================================================================
 
 package bdt_formal_pkg;
   import bdt_pkg::*;
+
+  // Share of one granted entry in the upper and lower S2 steps. A sequenced
+  // entry moves the upper bound when ON and the lower when OFF.
+  typedef struct packed {
+    sum_t upper;
+    sum_t lower;
+  } step_bounds_t;
+
+  function automatic step_bounds_t granted_step(input logic granted, input logic on,
+                                                input logic sequenced, input weight_t weight);
+    sum_t signed_weight;
+    signed_weight = on ? sum_t'(weight) : -sum_t'(weight);
+    return '{upper: (granted && (on || !sequenced)) ? signed_weight : '0,
+             lower: (granted && (!on || !sequenced)) ? signed_weight : '0};
+  endfunction
 
   // Module 7, shared by domains 2 and 3, walks through three sub-entries.
   localparam int unsigned FormalProgModule = 7;

@@ -6,6 +6,7 @@
 
 module bdt_formal_queue_check
   import bdt_pkg::*;
+  import bdt_formal_pkg::*;
 #(
   parameter int unsigned                  NUM_ENTRIES         = FormalEntries,
   parameter int unsigned                  CHECK               = 0,
@@ -79,25 +80,18 @@ module bdt_formal_queue_check
   // Port contract (task budget_ports)
   // ==========================================================================
 
-  // A granted progressive entry moves only the upper step when ON and only
-  // the lower step when OFF.
   sum_t step_upper_plain;
   sum_t step_lower_plain;
 
   always_comb begin
-    sum_t weight;
-    logic on;
+    step_bounds_t bounds;
     step_upper_plain = '0;
     step_lower_plain = '0;
     for (int unsigned e = 0; e < NUM_ENTRIES; e++) begin
-      weight = sum_t'(cfg_i.entry[e].weight);
-      on     = dir_q[e] == DirOn;
-      if (granted_i[e] && (on || !PROGRESSIVE_ENTRIES[e])) begin
-        step_upper_plain = step_upper_plain + (on ? weight : -weight);
-      end
-      if (granted_i[e] && (!on || !PROGRESSIVE_ENTRIES[e])) begin
-        step_lower_plain = step_lower_plain + (on ? weight : -weight);
-      end
+      bounds = granted_step(granted_i[e], dir_q[e] == DirOn, PROGRESSIVE_ENTRIES[e],
+                            cfg_i.entry[e].weight);
+      step_upper_plain = step_upper_plain + bounds.upper;
+      step_lower_plain = step_lower_plain + bounds.lower;
     end
   end
 

@@ -6,6 +6,7 @@
 
 module bdt_formal_scan_check
   import bdt_pkg::*;
+  import bdt_formal_pkg::*;
 #(
   parameter int unsigned                  NUM_ENTRIES         = FormalEntries,
   parameter int unsigned                  SCAN_SLOTS          = 2 * NUM_ENTRIES,
@@ -256,6 +257,7 @@ module bdt_formal_scan_check
   sum_t                  step_lower_plain;
 
   always_comb begin
+    step_bounds_t bounds;
     for (int unsigned s = 0; s < NumEntries; s++) begin
       certain_running[s]     = ((s == 0) ? sum_t'(0) : certain_running[s-1]) + certain_visit[s];
       shared_up_running[s]   = ((s == 0) ? sum_t'(0) : shared_up_running[s-1])
@@ -274,23 +276,15 @@ module bdt_formal_scan_check
                               + ((slot_of[1][e] <= entry_id_t'(s)) ? shared_down_step[e] : '0);
       end
     end
-    // A granted progressive entry moves the upper step when ON and the
-    // lower step when OFF; every other granted entry moves both.
     total_plain      = '0;
     step_upper_plain = '0;
     step_lower_plain = '0;
     for (int unsigned e = 0; e < NumEntries; e++) begin
+      bounds           = granted_step(granted_i[e], accept_dir_q[e] == DirOn, Progressive[e],
+                                      cfg_i.entry[e].weight);
       total_plain      = total_plain + certain_step[e];
-      step_upper_plain = step_upper_plain
-                       + (!granted_i[e]              ? '0
-                        : accept_dir_q[e] == DirOn ? weight[e]
-                        : Progressive[e]           ? '0
-                        :                            -weight[e]);
-      step_lower_plain = step_lower_plain
-                       + (!granted_i[e]              ? '0
-                        : accept_dir_q[e] == DirOff ? -weight[e]
-                        : Progressive[e]            ? '0
-                        :                             weight[e]);
+      step_upper_plain = step_upper_plain + bounds.upper;
+      step_lower_plain = step_lower_plain + bounds.lower;
     end
   end
 
