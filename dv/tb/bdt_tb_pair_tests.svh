@@ -518,6 +518,178 @@ task automatic test_r2_reject_weight_in_use();
 endtask
 
 // ============================================================================
+// r2_reject_held_pair
+// ============================================================================
+
+// Code 7 while the bank walks at a pair that differs from the active set. A
+// window up budget of 10 in domain 3 lets only one step of 8 or 10 into each
+// window, so a walk up of six steps takes about 40 cycles. A commit of the
+// bank at another weight is swapped during the walk and the bank keeps its
+// old pair. The budgets of 8 committed next must then be rejected at the
+// bank's entry in domain 3, first for an effective weight of 10 with an
+// active weight of 2, then for an active weight of 10 with an effective
+// weight of 8. The first case is accepted once the bank has loaded (6, 2)
+// idle on. The reduced build has no sequencer and no effective pair, so the
+// test runs in the full build only.
+localparam int unsigned HeldCount    = 6;
+localparam int unsigned HeldWindowUp = 10;
+localparam int unsigned HeldWeight   = 8;
+
+// The demand starts after the first commit request, so that the first step
+// is granted before the hold and the rest of the walk spans both commits. The
+// second commit is decided just after the last step, so the bank's settle is
+// raised to keep it WAKING until the rejection has been read.
+localparam int unsigned HeldDemandDelay = 14;
+localparam int unsigned HeldSettle      = 24;
+
+function automatic budget_set_t held_budgets();
+  /*verilator no_inline_task*/
+  budget_set_t budgets;
+  budgets           = DefaultBudgets;
+  budgets.window_up = window_budget_t'(HeldWindowUp);
+  return budgets;
+endfunction
+
+task automatic held_case(input int unsigned held_weight, input int unsigned active_weight,
+                         input string name);
+  /*verilator no_inline_task*/
+  domain_cfg_array_t active;
+  int unsigned       m;
+  int unsigned       word;
+  int unsigned       last;
+  int unsigned       steps;
+  int unsigned       steps_after_swap;
+  int unsigned       steps_after_check;
+  longint            step_cycle [$];
+  longint            start;
+  longint            swap;
+  longint            decision;
+  longint            check;
+  longint            read_done;
+  longint            available;
+  bit                watching;
+  string             text;
+  m      = pair_bank();
+  word   = 2 + module_entry(PairDomain, m) / 4;
+  active = pair_set(active_weight, held_budgets(), DefaultBudgets);
+
+  // Bank at rest loads the pair it will walk at
+  pair_commit_set(pair_set(held_weight, held_budgets(), DefaultBudgets), HeldCount,
+                  $sformatf("%s: pair (%0d, %0d) at rest", name, HeldCount, held_weight));
+  ticks(4);
+  pair_expect_effective(HeldCount, held_weight, $sformatf("%s: pair loaded at rest", name));
+  pair_write(active, HeldCount);
+
+  // Walk up across both commits
+  swap      = -1;
+  available = -1;
+  watching  = 1'b1;
+  fork
+    begin
+      ticks(HeldDemandDelay);
+      last  = sub_clocks_on(PairRow);
+      start = cycle;
+      set_access(m, 1'b1);
+      while (watching) begin
+        tick();
+        if (sub_clocks_on(PairRow) != last) step_cycle.push_back(cycle);
+        last = sub_clocks_on(PairRow);
+        if (available_o[m] && available < 0) available = cycle;
+        if (cycle > start + 400) fail($sformatf("%s: the commits did not end", name));
+      end
+    end
+    begin
+      pair_commit(pair_done(), $sformatf("%s: bank at weight %0d during the walk", name,
+                                         active_weight), swap);
+      pair_expect_effective(HeldCount, held_weight, $sformatf("%s: pair held through the swap",
+                                                              name));
+      // After a swap the shadow reads the active set
+      expect_read(shadow_address(PairDomain, shadow_offset(word)),
+                  domain_word(active, PairDomain, shadow_offset(word)),
+                  $sformatf("%s: active weight %0d after the swap", name, active_weight));
+      pair_expect_in_use($sformatf("%s: budgets of 8 during the walk", name));
+      decision = regs.decision_cycle;
+      pair_expect_effective(HeldCount, held_weight, $sformatf("%s: pair held after the rejection",
+                                                              name));
+      read_done = cycle;
+      watching  = 1'b0;
+    end
+  join
+
+  // Timing of the commits against the steps
+  check             = decision - (NumDomains + 2) + 1 + PairDomain;
+  steps             = step_cycle.size();
+  steps_after_swap  = 0;
+  steps_after_check = 0;
+  text              = "";
+  foreach (step_cycle[i]) begin
+    if (step_cycle[i] > swap) steps_after_swap++;
+    if (step_cycle[i] > check) steps_after_check++;
+    text = {text, $sformatf(" %0d", step_cycle[i])};
+  end
+  $display("  %s: sub-clocks stepped in%s; swap %0d, domain %0d checked %0d, rejected %0d",
+           name, text, swap, PairDomain, check, decision);
+  $display("  %s: %0d steps after the swap, %0d after the check of domain %0d", name,
+           steps_after_swap, steps_after_check, PairDomain);
+  if (steps == 0 || step_cycle[0] > swap || steps_after_swap == 0) begin
+    fail($sformatf("%s: the commit swapped in %0d, outside the walk", name, swap));
+  end
+  if (steps_after_check == 0) begin
+    fail($sformatf("%s: domain %0d was checked in %0d, after the last step", name, PairDomain,
+                   check));
+  end
+  if (available >= 0) begin
+    fail($sformatf("%s: the bank was available in %0d, before the check ended in %0d", name,
+                   available, read_done));
+  end
+
+  // Idle on after the walk: the active pair is loaded
+  last  = sub_clocks_on(PairRow);
+  start = cycle;
+  while (!available_o[m]) begin
+    tick();
+    if (sub_clocks_on(PairRow) != last) steps++;
+    last = sub_clocks_on(PairRow);
+    if (cycle > start + 400) fail($sformatf("%s: the bank did not finish its walk up", name));
+  end
+  ticks(2);
+  pair_expect_steps(steps, HeldCount, $sformatf("%s: walk up at the held pair", name));
+  pair_expect_effective(HeldCount, active_weight, $sformatf("%s: pair loaded idle on", name));
+endtask
+
+task automatic test_r2_reject_held_pair();
+  /*verilator no_inline_task*/
+  int unsigned       steps;
+  longint            when;
+  domain_cfg_array_t restore;
+  pair_start("r2_reject_held_pair");
+  if (!PROGRESSIVE_EN) fail("r2_reject_held_pair needs the progressive sequencer");
+  restore = pair_set(pair_low(), DefaultBudgets, DefaultBudgets);
+  apb_write_word(RegModuleBase + 4 * pair_bank(), {8'd0, 2'd0, 6'(HeldSettle), 6'd0, 10'd4});
+
+  // Effective weight 10 above the budgets, active weight 2 within them
+  held_case(pair_high(), pair_low(), "effective weight above");
+  pair_write(pair_low_set(pair_low()), HeldCount);
+  pair_commit(pair_done(), "budgets of 8 with the bank ON at (6, 2) loaded idle on", when);
+  pair_commit_set(restore, HeldCount, "budgets restored");
+  pair_walk(1'b0, 1'b0, steps);
+  pair_expect_steps(steps, HeldCount, "walk down at (6, low)");
+  ticks(6);
+  pair_expect_effective(HeldCount, pair_low(), "bank at rest after the walk down");
+
+  // Active weight 10 above the budgets, effective weight 8 within them
+  held_case(HeldWeight, pair_high(), "active weight above");
+  pair_commit_set(restore, HeldCount, "pair (6, low) and budgets restored");
+  pair_expect_effective(HeldCount, pair_low(), "bank ON after the restore");
+  pair_walk(1'b0, 1'b0, steps);
+  pair_expect_steps(steps, HeldCount, "walk down at (6, low)");
+
+  free_access(pair_bank());
+  drain(2000);
+  report_figures();
+endtask
+
+// ============================================================================
 // r2_reversal_across_commit
 // ============================================================================
 

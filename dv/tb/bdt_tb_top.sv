@@ -1076,6 +1076,7 @@ module bdt_tb_top
   `BDT_TEST("r2_commit_during_walk", test_r2_commit_during_walk)
   `BDT_TEST("r2_registered_request", test_r2_registered_request)
   `BDT_TEST("r2_reject_weight_in_use", test_r2_reject_weight_in_use)
+  `BDT_TEST("r2_reject_held_pair", test_r2_reject_held_pair)
   `BDT_TEST("r2_reversal_across_commit", test_r2_reversal_across_commit)
   `BDT_TEST("r2_enable_across_commit", test_r2_enable_across_commit)
   `BDT_TEST("r2_busy_on_load", test_r2_busy_on_load)
