@@ -97,7 +97,7 @@ def select_tests(root, row):
 def make_copy(copy):
     """Fresh copy of the sources, so nothing built from the design is reused."""
     shutil.rmtree(copy, ignore_errors=True)
-    for folder in ("rtl", "dv"):
+    for folder in ("rtl", "dv", "syn"):
         shutil.copytree(ROOT / folder, copy / folder,
                         ignore=shutil.ignore_patterns("__pycache__"))
 

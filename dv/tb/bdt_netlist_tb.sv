@@ -12,6 +12,7 @@ module bdt_netlist_tb;
 
   localparam int NumModules     = 19;
   localparam int NumDomains     = 4;
+  localparam int NumEntries     = 12;
   localparam int NumProgressive = 2;
   localparam int MaxSubEntries  = 8;
   localparam int SensorWidth    = 8;
@@ -35,8 +36,11 @@ module bdt_netlist_tb;
   localparam int WindowDown     = 32;
 
   localparam int ResetCycles    = 5;
-  localparam int CycleLimit     = 3000;
   localparam int ReportLimit    = 20;
+
+  // Watchdog of each test, in cycles
+  localparam int SmokeCycles     = 3000;
+  localparam int FloorplanCycles = 4000;
 
   // Register offsets
   localparam logic [AddrWidth-1:0] IdAddr        = 12'h000;
@@ -83,24 +87,31 @@ module bdt_netlist_tb;
   // Floorplan of bdt_layout_top
   // ==========================================================================
 
-  function automatic logic [NumDomains-1:0] domains_of(input int m);
-    case (m)
-      0:       return 4'b0001;
-      1:       return 4'b0010;
-      2:       return 4'b0100;
-      3:       return 4'b1000;
-      4:       return 4'b0011;
-      5:       return 4'b0110;
-      6:       return 4'b1100;
-      7:       return 4'b1001;
-      8:       return 4'b0111;
-      9:       return 4'b1110;
-      10:      return 4'b1101;
-      11:      return 4'b1011;
-      16:      return 4'b0101;
-      17:      return 4'b1010;
-      default: return 4'b1111;
+  // Layout floorplan of the interface, Section 2.1: the module at each entry
+  // of each domain, entry 0 first. Every domain has all 12 entries filled.
+  function automatic int module_at(input int d, input int e);
+    int row [NumEntries];
+    case (d)
+      0:       row = '{0, 4, 7, 8, 10, 11, 12, 13, 14, 15, 16, 18};
+      1:       row = '{1, 4, 5, 8, 9, 11, 12, 13, 14, 15, 17, 18};
+      2:       row = '{2, 5, 6, 8, 9, 10, 12, 13, 14, 15, 16, 18};
+      default: row = '{3, 6, 7, 9, 10, 11, 12, 13, 14, 15, 17, 18};
     endcase
+    return row[e];
+  endfunction
+
+  // Entry of module m in domain d, or -1
+  function automatic int entry_of(input int m, input int d);
+    int entry;
+    entry = -1;
+    for (int e = 0; e < NumEntries; e++) if (module_at(d, e) == m) entry = e;
+    return entry;
+  endfunction
+
+  function automatic logic [NumDomains-1:0] domains_of(input int m);
+    logic [NumDomains-1:0] member;
+    for (int d = 0; d < NumDomains; d++) member[d] = entry_of(m, d) >= 0;
+    return member;
   endfunction
 
   // Default weight by module number, charged per step
@@ -182,9 +193,11 @@ module bdt_netlist_tb;
   // Clock, cycle count and checks
   // ==========================================================================
 
-  int cycle;
-  int errors;
-  int checks;
+  int    cycle;
+  int    cycle_limit;
+  int    errors;
+  int    checks;
+  string test_name;
 
   initial begin
     clk = 1'b0;
@@ -197,10 +210,12 @@ module bdt_netlist_tb;
     @(posedge clk);
     @(negedge clk);
     cycle++;
-    if (cycle > CycleLimit) begin
-      $display("FAIL: watchdog, %0d cycles", CycleLimit);
+    if (cycle > cycle_limit) begin
+      $display("FAIL: watchdog, %0d cycles", cycle_limit);
       $display("netlist: %0d checks, %0d failed", checks, errors + 1);
       $display("netlist: 0 passed, 1 failed");
+      $display("TEST FAILED: test %s stopped by the watchdog after %0d cycles", test_name,
+               cycle_limit);
       $finish;
     end
   endtask
@@ -624,7 +639,7 @@ module bdt_netlist_tb;
   endtask
 
   // ==========================================================================
-  // Test
+  // Smoke test
   // ==========================================================================
 
   int                   rise_clock;
@@ -644,36 +659,7 @@ module bdt_netlist_tb;
   logic [DataWidth-1:0] rdata;
   logic                 error;
 
-  initial begin
-    cycle            = 0;
-    errors           = 0;
-    checks           = 0;
-    unknown_cycles   = 0;
-    first_unknown    = -1;
-    monitored_cycles = 0;
-    monitor_on       = 1'b0;
-    irq_allowed      = 1'b0;
-    rst_n            = 1'b0;
-    access           = '0;
-    hint             = '0;
-    paddr            = '0;
-    psel             = 1'b0;
-    penable          = 1'b0;
-    pwrite           = 1'b0;
-    pwdata           = '0;
-    pstrb            = '0;
-    pprot            = '0;
-    reset_monitor();
-
-    // Reset from unknown state
-    $display("netlist: reset");
-    tick();
-    monitor_on = 1'b1;
-    ticks(ResetCycles);
-    rst_n = 1'b1;
-    ticks(10);
-    check(all_off(), "after reset: a module is on");
-
+  task automatic test_smoke();
     // Identification, reset values, read-back and errors
     $display("netlist: registers");
     check_id();
@@ -814,14 +800,246 @@ module bdt_netlist_tb;
                worst_down[d]);
       read_telemetry(d);
     end
+  endtask
+
+  // ==========================================================================
+  // Floorplan test
+  // ==========================================================================
+
+  localparam logic [AddrWidth-1:0] DomainStride    = 12'h040;
+  localparam logic [AddrWidth-1:0] TelemetryStride = 12'h010;
+  localparam logic [AddrWidth-1:0] RampUpOffset    = 12'h008;
+  localparam logic [AddrWidth-1:0] RampDownOffset  = 12'h00C;
+  localparam logic [DataWidth-1:0] CtrlCommit      = 32'h1;
+  localparam logic [DataWidth-1:0] CtrlClear       = 32'h2;
+  localparam logic [DataWidth-1:0] CommitDone      = 32'h1;
+  localparam logic [DataWidth-1:0] CodeNoDomain    = 32'h5;
+  localparam int                   EntryWords      = NumEntries / 4;
+  localparam int                   CommitPolls     = 8;
+  localparam int                   StepLimit       = 80;
+
+  // Every entry gets its own weight within the domain, so a ramp peak names
+  // the entry that was charged. Modules 15 and 18 lie at entries 9 and 11,
+  // so their weights of 10 and 12 still cover the 8 per sub-entry that the
+  // port monitor charges, and no weight is above the fallback budget of 12.
+  function automatic int test_weight(input int e);
+    return e + 1;
+  endfunction
+
+  function automatic logic [7:0] entry_byte(input bit enable, input int weight);
+    return {enable, 2'b00, 5'(weight)};
+  endfunction
+
+  function automatic logic [AddrWidth-1:0] entry_address(input int d, input int e);
+    return Entry0Addr + AddrWidth'(d) * DomainStride + AddrWidth'(4 * (e / 4));
+  endfunction
+
+  // Reset set: every entry enabled at the default weight of its module
+  function automatic logic [DataWidth-1:0] reset_entry_word(input int d, input int word);
+    logic [DataWidth-1:0] value;
+    for (int k = 0; k < 4; k++) begin
+      value[8*k+:8] = entry_byte(1'b1, weight_of(module_at(d, 4 * word + k)));
+    end
+    return value;
+  endfunction
+
+  function automatic logic [DataWidth-1:0] test_entry_word(input int word);
+    logic [DataWidth-1:0] value;
+    for (int k = 0; k < 4; k++) value[8*k+:8] = entry_byte(1'b1, test_weight(4 * word + k));
+    return value;
+  endfunction
+
+  function automatic logic [DataWidth-1:0] no_domain_result(input int m, input int d,
+                                                            input int e);
+    return (DataWidth'(m) << 16) | (DataWidth'(e) << 8) | (DataWidth'(d) << 4) | CodeNoDomain;
+  endfunction
+
+  // One byte lane of an ENTRY word, at the weight of the test
+  task automatic set_entry(input int d, input int e, input bit enable);
+    logic [DataWidth-1:0] value;
+    value = DataWidth'(entry_byte(enable, test_weight(e))) << (8 * (e % 4));
+    write_expect(entry_address(d, e), value, 4'(1 << (e % 4)), 1'b0,
+                 $sformatf("ENTRY of domain %0d entry %0d", d, e));
+  endtask
+
+  // Commit, then STATUS polled until BUSY clears
+  task automatic commit_expect(input logic [DataWidth-1:0] expected, input string what);
+    logic [DataWidth-1:0] status;
+    logic [DataWidth-1:0] result;
+    logic                 error;
+    write_expect(CtrlAddr, CtrlCommit, 4'b1111, 1'b0, "CTRL.COMMIT");
+    status = 32'h1;
+    for (int i = 0; i < CommitPolls && status[0] !== 1'b0; i++) begin
+      apb(1'b0, StatusAddr, '0, '0, status, error);
+    end
+    apb(1'b0, ResultAddr, '0, '0, result, error);
+    check(status[0] === 1'b0 && result === expected && error === 1'b0,
+          $sformatf("%s: COMMIT_RESULT %h with pslverr %b, expected %h, STATUS %h", what, result,
+                    error, expected, status));
+  endtask
+
+  // Validation code 5 of Section 11.4: with exactly the entries of module m
+  // disabled the commit names m at its first entry, and with any one of
+  // them enabled again the commit is accepted.
+  task automatic check_module_entries(input int m);
+    int    first_domain;
+    string entries;
+    first_domain = -1;
+    entries      = "";
+    for (int d = NumDomains - 1; d >= 0; d--) begin
+      if (entry_of(m, d) >= 0) begin
+        first_domain = d;
+        entries      = {$sformatf(" %0d:%0d", d, entry_of(m, d)), entries};
+        set_entry(d, entry_of(m, d), 1'b0);
+      end
+    end
+    $display("  module %0d, entries (domain:entry)%s", m, entries);
+    commit_expect(no_domain_result(m, first_domain, entry_of(m, first_domain)),
+                  $sformatf("module %0d with every entry disabled", m));
+    for (int d = 0; d < NumDomains; d++) begin
+      if (entry_of(m, d) >= 0) begin
+        set_entry(d, entry_of(m, d), 1'b1);
+        commit_expect(CommitDone, $sformatf("module %0d enabled in domain %0d alone", m, d));
+        set_entry(d, entry_of(m, d), 1'b0);
+      end
+    end
+    for (int d = 0; d < NumDomains; d++) begin
+      if (entry_of(m, d) >= 0) set_entry(d, entry_of(m, d), 1'b1);
+    end
+  endtask
+
+  // Module m woken and put to sleep alone. Its entry in every domain it lies
+  // in is charged the test weight up and down, also as a range for a
+  // progressive module, and every other domain is charged nothing.
+  task automatic check_charge(input int m);
+    logic [DataWidth-1:0] ramp_up;
+    logic [DataWidth-1:0] ramp_down;
+    logic [DataWidth-1:0] expected;
+    logic [AddrWidth-1:0] base;
+    logic                 error_up;
+    logic                 error_down;
+    int                   seen;
+    int                   off;
+    string                text;
+
+    write_expect(CtrlAddr, CtrlClear, 4'b1111, 1'b0, "CTRL.CLEAR");
+    access[m] = 1'b1;
+    wait_for(m, 1'b1, 1'b0, StepLimit, seen);
+    check(seen >= 0, $sformatf("module %0d: available_o did not rise", m));
+    check_alone(m, $sformatf("module %0d woken", m));
+    access[m] = 1'b0;
+    off = -1;
+    for (int i = 0; i < StepLimit && off < 0; i++) begin
+      tick();
+      if (all_off()) off = cycle;
+    end
+    check(off >= 0, $sformatf("module %0d: did not come off", m));
+
+    text = "";
+    for (int d = 0; d < NumDomains; d++) begin
+      base = TelemetryAddr + AddrWidth'(d) * TelemetryStride;
+      apb(1'b0, base + RampUpOffset, '0, '0, ramp_up, error_up);
+      apb(1'b0, base + RampDownOffset, '0, '0, ramp_down, error_down);
+      expected = (entry_of(m, d) >= 0) ? DataWidth'(test_weight(entry_of(m, d))) : '0;
+      text = {text, $sformatf(" %0d/%0d", ramp_up, ramp_down)};
+      check(ramp_up === expected && ramp_down === expected && error_up === 1'b0
+            && error_down === 1'b0,
+            $sformatf("module %0d, domain %0d: RAMP_UP %0d, RAMP_DOWN %0d, expected %0d", m, d,
+                      ramp_up, ramp_down, expected));
+    end
+    $display("  module %0d: on in %0d, off in %0d, RAMP_UP/RAMP_DOWN of domains 0 to 3:%s", m,
+             seen, off, text);
+  endtask
+
+  task automatic test_floorplan();
+    // Reset weights placed by the floorplan
+    $display("netlist: entries at reset");
+    for (int d = 0; d < NumDomains; d++) begin
+      for (int i = 0; i < EntryWords; i++) begin
+        read_expect(entry_address(d, 4 * i), reset_entry_word(d, i), 1'b0,
+                    $sformatf("ENTRY%0d of domain %0d", i, d));
+      end
+    end
+
+    // Test weights, read back and committed
+    $display("netlist: test weights");
+    for (int d = 0; d < NumDomains; d++) begin
+      for (int i = 0; i < EntryWords; i++) begin
+        write_expect(entry_address(d, 4 * i), test_entry_word(i), 4'b1111, 1'b0,
+                     $sformatf("ENTRY%0d of domain %0d", i, d));
+        read_expect(entry_address(d, 4 * i), test_entry_word(i), 1'b0,
+                    $sformatf("ENTRY%0d of domain %0d", i, d));
+      end
+    end
+    commit_expect(CommitDone, "test weights");
+
+    $display("netlist: entries of each module by commit validation");
+    for (int m = 0; m < NumModules; m++) check_module_entries(m);
+    commit_expect(CommitDone, "every entry enabled again");
+
+    $display("netlist: charge of each module by telemetry");
+    for (int m = 0; m < NumModules; m++) check_charge(m);
+  endtask
+
+  // ==========================================================================
+  // Test selection
+  // ==========================================================================
+
+  initial begin
+    cycle            = 0;
+    errors           = 0;
+    checks           = 0;
+    unknown_cycles   = 0;
+    first_unknown    = -1;
+    monitored_cycles = 0;
+    monitor_on       = 1'b0;
+    irq_allowed      = 1'b0;
+    rst_n            = 1'b0;
+    access           = '0;
+    hint             = '0;
+    paddr            = '0;
+    psel             = 1'b0;
+    penable          = 1'b0;
+    pwrite           = 1'b0;
+    pwdata           = '0;
+    pstrb            = '0;
+    pprot            = '0;
+    reset_monitor();
+
+    if (!$value$plusargs("test=%s", test_name)) test_name = "smoke";
+    cycle_limit = (test_name == "floorplan") ? FloorplanCycles : SmokeCycles;
+
+    // Reset from unknown state
+    $display("netlist: reset, test %s", test_name);
+    tick();
+    monitor_on = 1'b1;
+    ticks(ResetCycles);
+    rst_n = 1'b1;
+    ticks(10);
+    check(all_off(), "after reset: a module is on");
+
+    if (test_name == "smoke") begin
+      test_smoke();
+    end else if (test_name == "floorplan") begin
+      test_floorplan();
+    end else begin
+      $display("TEST FAILED: unknown test '%s'", test_name);
+      $display("netlist: 0 passed, 1 failed");
+      $finish;
+    end
 
     ticks(5);
     check(all_off(), "end: a module is on");
     $display("netlist: %0d cycles monitored, %0d with an unknown output (first %0d)",
              monitored_cycles, unknown_cycles, first_unknown);
     $display("netlist: %0d checks, %0d failed", checks, errors);
-    if (errors == 0) $display("netlist: 1 passed, 0 failed");
-    else $display("netlist: 0 passed, 1 failed");
+    if (errors == 0) begin
+      $display("netlist: 1 passed, 0 failed");
+      $display("TEST PASSED");
+    end else begin
+      $display("netlist: 0 passed, 1 failed");
+      $display("TEST FAILED: %0d of %0d checks failed", errors, checks);
+    end
     $finish;
   end
 
