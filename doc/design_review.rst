@@ -284,7 +284,8 @@ The table lists the cases found by reading the plan a second time.
        module at rest can still load before the swap, exceeds a normal or
        fallback budget of the new set (interface, Section 11.4).
      - top / r2_reject_weight_in_use, also in top_reduced, where no commit
-       ends with code 7; assertions ``ResultCodeLegal`` of
+       ends with code 7, and top / r2_reject_held_pair, with the effective
+       weight and the active weight on either side of the budgets; assertions ``ResultCodeLegal`` of
        ``bdt_cfg_validate`` and ``EffectiveWeightWithinBudgets`` at the top
        level
 

@@ -96,12 +96,16 @@ and the last lines of the log give the wall time of each stage.
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on its own copy, against its catching test or eqy proof, with the benches built as `make test COVERAGE=1` builds them |
 | `make synth` | OpenROAD flow synthesis of the full size on ASAP7, hierarchical, with cells and area per unit and the worst setup path of each pipeline group at the slow corner; `UNIT=<module>` synthesizes one module alone; outside CI |
 | `make pnr` | the stock flow on the layout size, unit by unit with `UNIT=<module>` (see below), then `syn/pnr_report.py` for routing, DRC and setup, hold, recovery and removal at the WC and BC corners; outside CI |
-| `make gate` | one top-level test (`dv/tb/bdt_netlist_tb.sv`) on the synthesized netlist of the layout size in Icarus, with every register starting unknown and every output bit checked for a known value in every cycle from reset; `make gate-rtl` runs it on the RTL in Verilator; outside CI |
+| `make gate` | test smoke of `dv/tb/bdt_netlist_tb.sv` on the synthesized netlist of the layout size in Icarus, with every register starting unknown and every output bit checked for a known value in every cycle from reset; `make gate-rtl` runs it on the RTL in Verilator; outside CI |
 
 The top-level benches `top`, `top_cfg`, `top_droop` and `top_prog` share one
 build, as do `top_reduced` and `top_prog_reduced`. The test picks the
 configuration with `+setup=` and writes it through the APB slave after
-reset. Every bench is built with `--unroll-count 4` and compiled at `-O1`
+reset. The bench `layout` builds the testbench of `make gate` on the RTL of
+`bdt_layout_top`, with its test smoke and a test floorplan that checks every
+entry of the layout floorplan (interface specification, Section 2.1) from
+the ports: the reset weights, commit validation code 5 for each module, and
+the ramp peaks of every domain while one module wakes and sleeps alone. Every bench is built with `--unroll-count 4` and compiled at `-O1`
 through ccache, whose cache is kept in `build/ccache`. Since the mutant
 builds use the coverage flags of the regression, the unchanged bench of each
 mutant is taken from the cache after `make test COVERAGE=1`, and a mutant
