@@ -326,9 +326,9 @@ Each line is a known issue of the design as it stands, with its reason.
   configuration, not to the effective pairs of the top level, give the
   bypass's second fit bit the same set with no pair change, and tie the
   availability interface's active weights to zero, so the proofs do not
-  cover the effective pair. The tests of review cases R2 and R6 check the
-  charges through the telemetry ramps and the commit results, and do not
-  read the effective-pair registers.
+  cover the effective pair. The tests of review cases R2 and R6 check it
+  through the telemetry ramps, the commit results and the `EFFECTIVE`
+  registers.
 - The formal harnesses also build the admission engine without sequenced
   modules, so the proofs charge every grant exactly. The range charge of a
   sequenced module is proved only in the tree and room lemmas of one queue
@@ -343,6 +343,14 @@ Each line is a known issue of the design as it stands, with its reason.
   is argued from the two harness files, not checked by a tool, and only
   the shared module numbered first is run with every order free
   (formal verification document, Section 7).
+- Commit validation code 7 is tested only with the normal and fallback
+  budgets of the domain lowered together. Two one-line faults of
+  `bdt_cfg_validate.sv` that check one of the two sets in place of the
+  other (line 169, the fallback test of the effective weight joined by
+  AND; line 171, the active weight tested against the fallback set twice)
+  pass top / r2_reject_held_pair, top / r2_reject_weight_in_use, regs /
+  commit and regs / random_access. They were applied by hand to copies and
+  are not rows of the mutant table.
 - Telemetry saturation is tested only in the unit bench of the telemetry
   counters, built with 6-bit counters (`COUNT_WIDTH`), because a 32-bit
   counter needs about 2^32 cycles. The top-level tests never saturate a
