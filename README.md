@@ -137,7 +137,7 @@ given as bench / test.
 | Clock at the ASAP7 slow corner, before placement, layout size | worst setup slack -728.9 ps at 1876 ps, in the S1 scan (path groups below) | 533 MHz | `make synth LAYOUT=1` on 70b528f |
 | Cells and area after synthesis, full size | 566,102 cells and 67,115 um2, of which 8,051 um2 sequential, 377,587 cells in the 16 admission queues, in 85.4 minutes at two cores on a loaded machine | | `make synth` on 14bafcf |
 | Cells of one admission queue of 12 entries | 24,312 in the layout size, 23,056 synthesized alone | about 12,000 (design review, Q4) | `make synth LAYOUT=1` on 70b528f, `make synth UNIT=bdt_adm_queue` on 14bafcf |
-| Tests of `dv/regression.list` | 196 passed and 1 failed of 197 with coverage on, the failure being formal_sim / starved_pair, the listed counterexample of the 48-cycle latency (known issues) | every test passes | `make test` |
+| Tests of `dv/regression.list` | 199 passed and 1 failed of 200 with coverage on, the failure being formal_sim / starved_pair, the listed counterexample of the 48-cycle latency (known issues) | every test passes | `make test` |
 | Hinted wake in an idle domain to `clk_en_o` | 2 cycles worst over 219 cases, alone, beside busy neighbours and in parallel | at most 2 cycles | `make test` (top / hint_wake_latency) |
 | Wait of an urgent module shared by two domains that each fit it once but not twice | 25 cycles worst, at the bound of the interface, Section 7.12 | within that bound | `make test` (top_cfg / v1_alternate_acceptance) |
 | Filtered sensor crossing to `throttle_o` | 2 cycles, light and heavy, persistence 1 to 7 | at most 3 cycles | `make test` (droop / latency, top / droop_throttle_latency) |
@@ -148,12 +148,12 @@ given as bench / test.
 | Grant latency at 4 domains and 6 entries | not met for every request: a request behind another starved request is still open after 48 cycles at aging threshold 39, and no threshold is known at which every request meets 48 cycles; the class of the interface, Section 7.12, is restated per request (*T* + 9 x *Q* <= 39) and its proof is open (known issues) | at most 48 cycles, proved to depth 60 | `make formal` (latency_pair, latency_bound, latency_zero) |
 | Last wake of all 64 modules from deep idle | 36 cycles from demand to `clk_en_o` | within the bound of the interface, Section 7.12 | `make test` (top / wake_all_64) |
 | Progressive walk, first grant to `available_o` | 20 cycles for an L2 bank, 14 for the vector register file | as the interface, Section 10.5 | `make test` (top / prog_walk) |
-| Gate-level netlist of the layout size from unknown register values | 1 passed, 0 failed, 17,954 checks: every bit of every control output known in every cycle from reset, register reset values and read-back, a commit with its interrupt, wakes on demand and hint, all 19 modules woken under the budgets, telemetry peaks equal to the steps seen at the ports, and the release 1.0 `ID` word; netlist of 70b528f, compiled in 16 s and run in 44 s in Icarus | every control output known after reset | `make gate` |
+| Gate-level netlist of the layout size from unknown register values | 1 passed, 0 failed, 17,954 checks: every bit of every control output known in every cycle from reset, register reset values and read-back, a commit with its interrupt, wakes on demand and hint, all 19 modules woken under the budgets, telemetry peaks equal to the steps seen at the ports, and the release 1.0 `ID` word; netlist of c926ea1 (the RTL of this release), test smoke, compiled in 12 s and run in 29 s in Icarus | every control output known after reset | `make gate` |
 | Budgets per cycle and per window in every domain | never exceeded in any test (independent checkers), and every scan equal to a plain scan of the rules in every cycle of every test (assertion `ScanMatchesRules`) | never | `make test` |
 | Configuration change while transitions are pending | every pending request granted once under the new set, budgets held across the swap, both builds | as review O5 | `make test` (top / cfg_o5_commit_pending, top_reduced / cfg_o5_commit_pending) |
-| Line and branch coverage of the RTL | 99.9% of lines and 99.4% of branches over the 196 tests that passed, every cover point hit, with the exclusions of `dv/coverage_exclusions.list` | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
-| Formal CI set | 83 of 83 tasks passed, among them every task of the budget proof, in 892 s at six jobs beside the other stages of one `.ci/run` on a clean clone; the other tasks run in `make formal` only, with the undecided and failing ones listed in `dv/formal/known_failures.list` | every task passes or is listed | `make formal-ci` |
-| Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, in 376 s at eight jobs in one `.ci/run` on a clean clone (a table of deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | `make mutants` |
+| Line and branch coverage of the RTL | 100.0% of lines and 99.4% of branches over the 199 tests that passed, every cover point hit, with the exclusions of `dv/coverage_exclusions.list` | 90% of lines and branches | `make test COVERAGE=1`, then `make coverage` |
+| Formal CI set | 83 of 83 tasks passed, among them every task of the budget proof, in 630 s at six jobs beside the other stages of one `.ci/run` on a clean clone; the other tasks run in `make formal` only, with the undecided and failing ones listed in `dv/formal/known_failures.list` | every task passes or is listed | `make formal-ci` |
+| Mutants | 52 rows: 48 killed, 4 proved equivalent by eqy, none waived, in 353 s at eight jobs in one `.ci/run` on a clean clone (a table of deliberate test bugs, each applied to a copy) | every row killed or proved equivalent, at most two waived | `make mutants` |
 
 The worst setup path of each pipeline group at the slow corner is given
 below, at full size for 14bafcf and at the layout size for 70b528f, before
@@ -221,22 +221,22 @@ issues below).
 The table lists the last run of each check, with the commit it was run on
 and its make target. The regression, coverage, formal and mutant figures
 are those of one `.ci/run` on a clean clone with an empty HOME, which took
-1,077 s (18 minutes) in all on the 8-core machine: setup 2 s, lint and
-elaboration 76 s, regression 622 s, then mutants 377 s with coverage beside
-them, while the formal CI set ran in the background for 906 s.
+892 s (15 minutes) in all on the 8-core machine: setup 8 s, lint and
+elaboration 56 s, regression 475 s, then mutants 353 s with coverage beside
+them, while the formal CI set ran in the background for 639 s.
 
 | Check | Result | Commit | Target |
 |---|---|---|---|
-| Lint, both builds | passed | 79027ce | `make lint` |
-| Elaboration, both builds | passed | 79027ce | `make elab` |
-| Regression with coverage | 196 passed, 1 failed (formal_sim / starved_pair, the listed latency counterexample), 622 s | 79027ce | `make test COVERAGE=1` |
-| Coverage | lines 99.9%, branches 99.4%, every cover point hit | 79027ce | `make coverage` |
-| Formal CI set | 83 of 83 tasks passed in 892 s at six jobs beside the other stages; the undecided and failing tasks of the full run are listed in `dv/formal/known_failures.list` | 79027ce | `make formal-ci` |
-| Mutants | 48 rows: 44 killed, 4 proved equivalent by eqy, none waived, 376 s at eight jobs | 79027ce | `make mutants` |
-| Synthesis, layout size | 154,027 cells, 18,323 um2, worst setup slack -728.9 ps before placement (S1 scan and heads, as in the path table), 16.8 minutes at two cores | 70b528f | `make synth LAYOUT=1` |
+| Lint, both builds | passed | 3531c43 | `make lint` |
+| Elaboration, both builds | passed | 3531c43 | `make elab` |
+| Regression with coverage | 199 passed, 1 failed (formal_sim / starved_pair, the listed latency counterexample), 475 s | 3531c43 | `make test COVERAGE=1` |
+| Coverage | lines 100.0%, branches 99.4%, every cover point hit | 3531c43 | `make coverage` |
+| Formal CI set | 83 of 83 tasks passed in 630 s at six jobs beside the other stages; the undecided and failing tasks of the full run are listed in `dv/formal/known_failures.list` | 3531c43 | `make formal-ci` |
+| Mutants | 52 rows: 48 killed, 4 proved equivalent by eqy, none waived, 353 s at eight jobs | 3531c43 | `make mutants` |
+| Synthesis, layout size | 154,027 cells, 18,323 um2, worst setup slack -728.9 ps before placement (S1 scan and heads, as in the path table), the same on 70b528f and c926ea1 | c926ea1 | `make synth LAYOUT=1` |
 | Synthesis, full size | the figures of the measured results, without the stuck tick and read copies of the settings | 14bafcf | `make synth` |
 | Layout | not finished (known issues) | none | `make pnr` |
-| Gate-level check | 1 passed, 0 failed, 17,954 checks, every control output known from reset | 70b528f | `make gate` |
+| Gate-level check | test smoke: 1 passed, 0 failed, 17,954 checks, every control output known from reset, on the netlist of c926ea1 with the testbench of 3531c43 | c926ea1 | `make gate` |
 
 ## Known issues
 
