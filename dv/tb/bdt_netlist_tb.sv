@@ -60,6 +60,13 @@ module bdt_netlist_tb;
   localparam logic [AddrWidth-1:0] ModuleCfgAddr = 12'h800;
   localparam logic [AddrWidth-1:0] TelemetryAddr = 12'hA00;
 
+  // Telemetry counters of each domain
+  localparam logic [AddrWidth-1:0] TelemetryStride = 12'h010;
+  localparam logic [AddrWidth-1:0] DeniedOffset    = 12'h000;
+  localparam logic [AddrWidth-1:0] ThrottleOffset  = 12'h004;
+  localparam logic [AddrWidth-1:0] RampUpOffset    = 12'h008;
+  localparam logic [AddrWidth-1:0] RampDownOffset  = 12'h00C;
+
   // Reset values of the interface, Section 11
   localparam logic [DataWidth-1:0] AgingReset     = 32'd16;
   localparam logic [DataWidth-1:0] ModuleCfgReset = 32'h0044_2010;
@@ -670,7 +677,7 @@ module bdt_netlist_tb;
     read_expect(Entry0Addr, Entry0Reset, 1'b0, "ENTRY0 of domain 0");
     read_expect(BudgetAddr, BudgetReset, 1'b0, "BUDGET of domain 0");
     read_expect(WindowAddr, WindowReset, 1'b0, "WINDOW of domain 0");
-    read_expect(TelemetryAddr + 12'h8, '0, 1'b0, "RAMP_UP of domain 0");
+    read_expect(telemetry_base(0) + RampUpOffset, '0, 1'b0, "RAMP_UP of domain 0");
     write_expect(AgingAddr, 32'hFFFF_FF14, 4'b0001, 1'b0, "AGING");
     read_expect(AgingAddr, 32'h14, 1'b0, "AGING");
     write_expect(AgingAddr, 32'h0000_0099, 4'b0000, 1'b0, "AGING without strobes");
@@ -807,9 +814,6 @@ module bdt_netlist_tb;
   // ==========================================================================
 
   localparam logic [AddrWidth-1:0] DomainStride    = 12'h040;
-  localparam logic [AddrWidth-1:0] TelemetryStride = 12'h010;
-  localparam logic [AddrWidth-1:0] RampUpOffset    = 12'h008;
-  localparam logic [AddrWidth-1:0] RampDownOffset  = 12'h00C;
   localparam logic [DataWidth-1:0] CtrlCommit      = 32'h1;
   localparam logic [DataWidth-1:0] CtrlClear       = 32'h2;
   localparam logic [DataWidth-1:0] CommitDone      = 32'h1;
@@ -915,9 +919,7 @@ module bdt_netlist_tb;
     logic [DataWidth-1:0] ramp_up;
     logic [DataWidth-1:0] ramp_down;
     logic [DataWidth-1:0] expected;
-    logic [AddrWidth-1:0] base;
-    logic                 error_up;
-    logic                 error_down;
+    logic                 error;
     int                   seen;
     int                   off;
     string                text;
@@ -937,13 +939,10 @@ module bdt_netlist_tb;
 
     text = "";
     for (int d = 0; d < NumDomains; d++) begin
-      base = TelemetryAddr + AddrWidth'(d) * TelemetryStride;
-      apb(1'b0, base + RampUpOffset, '0, '0, ramp_up, error_up);
-      apb(1'b0, base + RampDownOffset, '0, '0, ramp_down, error_down);
+      read_ramps(d, ramp_up, ramp_down, error);
       expected = (entry_of(m, d) >= 0) ? DataWidth'(test_weight(entry_of(m, d))) : '0;
       text = {text, $sformatf(" %0d/%0d", ramp_up, ramp_down)};
-      check(ramp_up === expected && ramp_down === expected && error_up === 1'b0
-            && error_down === 1'b0,
+      check(ramp_up === expected && ramp_down === expected && error === 1'b0,
             $sformatf("module %0d, domain %0d: RAMP_UP %0d, RAMP_DOWN %0d, expected %0d", m, d,
                       ramp_up, ramp_down, expected));
     end
@@ -1052,6 +1051,20 @@ module bdt_netlist_tb;
     end
   endtask
 
+  function automatic logic [AddrWidth-1:0] telemetry_base(input int d);
+    return TelemetryAddr + AddrWidth'(d) * TelemetryStride;
+  endfunction
+
+  // RAMP_UP and RAMP_DOWN of domain d, and pslverr of either read
+  task automatic read_ramps(input int d, output logic [DataWidth-1:0] ramp_up,
+                            output logic [DataWidth-1:0] ramp_down, output logic error);
+    logic error_up;
+    logic error_down;
+    apb(1'b0, telemetry_base(d) + RampUpOffset, '0, '0, ramp_up, error_up);
+    apb(1'b0, telemetry_base(d) + RampDownOffset, '0, '0, ramp_down, error_down);
+    error = error_up | error_down;
+  endtask
+
   // Peaks equal the worst steps seen, entries were denied, and no throttle
   task automatic read_telemetry(input int d);
     logic [DataWidth-1:0] denied;
@@ -1061,14 +1074,12 @@ module bdt_netlist_tb;
     logic                 error_any;
     logic                 error_one;
     logic [AddrWidth-1:0] base;
-    base = TelemetryAddr + AddrWidth'(16 * d);
-    apb(1'b0, base + 12'h0, '0, '0, denied, error_one);
+    base = telemetry_base(d);
+    apb(1'b0, base + DeniedOffset, '0, '0, denied, error_one);
     error_any = error_one;
-    apb(1'b0, base + 12'h4, '0, '0, throttled, error_one);
+    apb(1'b0, base + ThrottleOffset, '0, '0, throttled, error_one);
     error_any |= error_one;
-    apb(1'b0, base + 12'h8, '0, '0, ramp_up, error_one);
-    error_any |= error_one;
-    apb(1'b0, base + 12'hC, '0, '0, ramp_down, error_one);
+    read_ramps(d, ramp_up, ramp_down, error_one);
     error_any |= error_one;
     $display("  domain %0d: DENIED %0d, THROTTLE %0d, RAMP_UP %0d, RAMP_DOWN %0d", d, denied,
              throttled, ramp_up, ramp_down);
