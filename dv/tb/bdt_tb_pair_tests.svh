@@ -665,7 +665,7 @@ task automatic test_r2_reject_held_pair();
   pair_start("r2_reject_held_pair");
   if (!PROGRESSIVE_EN) fail("r2_reject_held_pair needs the progressive sequencer");
   restore = pair_set(pair_low(), DefaultBudgets, DefaultBudgets);
-  apb_write_word(RegModuleBase + 4 * pair_bank(), {8'd0, 2'd0, 6'(HeldSettle), 6'd0, 10'd4});
+  apb_write_word(RegModuleBase + 4 * pair_bank(), settle_cfg_word(4, 0, HeldSettle, 0));
 
   // Effective weight 10 above the budgets, active weight 2 within them
   held_case(pair_high(), pair_low(), "effective weight above");
